@@ -1,0 +1,676 @@
+Humenne-DFE interface specification
+===================================
+
+Humenne-DFE is a transmit digital front end for up to four antennas on one
+368.64 MHz clock. Each antenna takes one complex baseband sample a clock,
+passes it through two crest-factor reduction stages, a 2x halfband
+interpolator, a polar clip and a LUT predistorter, and hands two samples a
+clock to the DAC transport. One observation input, one capture buffer and
+one adaptation engine are shared by all antennas. Software reaches the
+registers over APB4 and the memories over a 128-bit AXI4 window.
+
+This document states what is seen at the ports and registers. The
+arithmetic of the CFR stages is given in ``doc/cfr.rst``, that of the
+other datapath stages in ``doc/datapath.rst``, and the observation path in
+``doc/observation.rst``.
+
+Builds
+------
+
+Both builds are parameter sets of ``hdfe_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - large build
+     - small build
+   * - ``NUM_ANT`` (antennas)
+     - 4
+     - 2
+   * - ``NUM_LUT`` (LUTs per antenna)
+     - 12
+     - 8
+   * - ``NUM_COEF`` (coefficients per antenna)
+     - 40
+     - 24
+   * - ``NUM_LANES`` (Gram lanes)
+     - 64
+     - 32
+   * - ``AXI_ID_W`` (AXI ID width)
+     - 4
+     - 4
+
+Ports
+-----
+
+Every port is synchronous to ``clk``. Per-antenna streams are packed
+vectors, antenna 0 in the least significant slice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width
+     - function
+   * - ``clk``
+     - in
+     - 1
+     - 368.64 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low, already synchronized by the SoC
+   * - ``s_axis_tx_tdata``
+     - in
+     - 32 x ``NUM_ANT``
+     - baseband sample per antenna
+   * - ``s_axis_tx_tuser``
+     - in
+     - ``NUM_ANT``
+     - start of symbol, one per antenna
+   * - ``s_axis_tx_tvalid``, ``s_axis_tx_tready``
+     - in, out
+     - ``NUM_ANT``
+     - stream handshake per antenna
+   * - ``m_axis_dac_tdata``
+     - out
+     - 64 x ``NUM_ANT``
+     - two DAC samples a beat per antenna
+   * - ``m_axis_dac_tvalid``, ``m_axis_dac_tready``
+     - out, in
+     - ``NUM_ANT``
+     - stream handshake per antenna
+   * - ``s_axis_obs_tdata``
+     - in
+     - 64
+     - two observation samples a beat
+   * - ``s_axis_obs_tvalid``, ``s_axis_obs_tready``
+     - in, out
+     - 1
+     - observation handshake
+   * - ``obs_ant_sel``
+     - out
+     - 2
+     - antenna routed to the observation receiver
+   * - ``obs_settle``
+     - out
+     - 1
+     - high while the RF switch is settling after a change of ``obs_ant_sel``
+   * - ``s_apb_*``
+     - 
+     - 
+     - APB4 completer: ``paddr`` (16), ``psel``, ``penable``, ``pwrite``,
+       ``pwdata`` (32), ``pstrb`` (4), ``pprot`` (3), ``pready``,
+       ``prdata`` (32), ``pslverr``
+   * - ``s_axi_*``
+     - 
+     - 
+     - AXI4 subordinate: ``aw`` and ``ar`` channels with ``id``
+       (``AXI_ID_W``), ``addr`` (24), ``len`` (8), ``size`` (3),
+       ``burst`` (2), ``valid``, ``ready``; ``w`` with ``data`` (128),
+       ``strb`` (16), ``last``, ``valid``, ``ready``; ``b`` with ``id``,
+       ``resp``, ``valid``, ``ready``; ``r`` with ``id``, ``data``,
+       ``resp``, ``last``, ``valid``, ``ready``
+   * - ``time_count``
+     - in
+     - 64
+     - time count from the timing unit, one count a clock cycle
+   * - ``slot_strobe``
+     - in
+     - 1
+     - one-cycle pulse at the start of each slot
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, registered
+
+Sample formats
+--------------
+
+A complex sample is 32 bits: I in bits 15:0 and Q in bits 31:16, each a
+signed two's complement value with 15 fraction bits (full scale 1.0 is
+not reached, the largest value is 32767/32768). A DAC or observation beat
+holds two samples, the earlier in bits 31:0 and the later in bits 63:32.
+Pulse taps use the same format. LUT entries use I in bits 15:0 and Q in
+bits 31:16 with 14 fraction bits, so unity gain is 0x0000_4000.
+
+Transmit path
+-------------
+
+An antenna's path accepts a sample whenever its skid buffer has room and
+is not in reset. In normal operation ``tvalid`` and ``tready`` are high
+every cycle and the path never stalls. The path advances only when a
+sample is waiting at its input and the egress buffer has room, so every
+accepted sample produces exactly one DAC beat, and the DAC beat that
+follows the n-th accepted sample carries samples 2(n - L) and
+2(n - L) + 1 of the interpolated stream. The latency L, in input samples,
+is the same in both builds and for every setting and commit. Before the
+L-th sample after a reset the DAC beats carry zeros.
+
+Every sample carries a start-of-symbol bit (from ``tuser``), a
+start-of-slot bit (set on the first start of symbol accepted at or after a
+``slot_strobe``) and two token bits down the whole path. On the 737.28
+Msps side these ride on the earlier sample of a pair.
+
+Registers
+---------
+
+The register file is 32 bits wide on a 16-bit byte address. Accesses to
+an address that is not listed, to an antenna block beyond ``NUM_ANT``,
+writes to read-only registers and refused writes complete with
+``pslverr`` high and change nothing. ``pstrb`` selects the bytes written,
+and a write with ``pstrb`` zero completes without error and changes
+nothing. ``pprot`` is ignored. The register file completes every access
+with at most one wait state.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x4844_4645
+     - identifies the block
+   * - 0x0004
+     - ``BUILD``
+     - RO
+     - build
+     - 7:0 ``NUM_ANT``, 15:8 ``NUM_LUT``, 23:16 ``NUM_COEF``, 31:24
+       ``NUM_LANES``
+   * - 0x0008
+     - ``SOFT_RESET``
+     - RW
+     - 0
+     - bit a holds antenna a's transmit path in reset, bit 8 holds the
+       observation and adaptation engine in reset, for as long as the bit
+       is one
+   * - 0x000C
+     - ``TIME_LO``
+     - RO
+     - 
+     - time count bits 31:0; a read also latches bits 63:32 for ``TIME_HI``
+   * - 0x0010
+     - ``TIME_HI``
+     - RO
+     - 0
+     - time count bits 63:32 latched by the last ``TIME_LO`` read
+   * - 0x0020
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - sticky event bits, listed below
+   * - 0x0024
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - one enable per ``IRQ_STATUS`` bit
+   * - 0x0028
+     - ``IRQ_PENDING``
+     - RO
+     - 0
+     - ``IRQ_STATUS`` and ``IRQ_ENABLE``
+
+.. list-table:: ``IRQ_STATUS`` bits (bit a + antenna)
+   :header-rows: 1
+
+   * - bits
+     - event
+   * - 3:0
+     - commit tag rejected (too close, in the past, or a time-count jump
+       while armed)
+   * - 7:4
+     - commit request refused because a commit was pending or in flight,
+       or the request was malformed
+   * - 11:8
+     - flip refused (software flip bit while the engine owns the banks, or
+       an engine flip refused at landing)
+   * - 15:12
+     - commit landed
+   * - 19:16
+     - overpower shutdown (reserved until protection is built)
+   * - 24
+     - capture done
+   * - 25
+     - capture discarded
+   * - 26
+     - adaptation halted (reserved until adaptation is built)
+
+Bits for antennas beyond ``NUM_ANT`` and reserved bits read zero.
+``irq`` is high while any ``IRQ_PENDING`` bit is set. An event in the same
+cycle as a write of one to its bit leaves the bit set.
+
+Per-antenna registers
+~~~~~~~~~~~~~~~~~~~~~
+
+Antenna a's block starts at 0x1000 + 0x400 a.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - function
+   * - 0x000 to 0x02C
+     - shadow group
+     - RW
+     - settings written by software, see the group table
+   * - 0x080 to 0x0AC
+     - active group
+     - RO
+     - settings in force, same layout at offset 0x80
+   * - 0x100
+     - ``COMMIT_CTRL``
+     - RW
+     - 1:0 ``MODE`` (0 tag, 1 next start of symbol, 2 next sample),
+       4 ``FLIP``, 8 ``REQUEST`` (write one), 9 ``CANCEL`` (write one);
+       reads return the pending mode and flip bit
+   * - 0x104
+     - ``TAG_LO``
+     - RW
+     - time tag bits 31:0
+   * - 0x108
+     - ``TAG_HI``
+     - RW
+     - time tag bits 63:32
+   * - 0x10C
+     - ``COMMIT_STATUS``
+     - RO
+     - 0 software commit pending, 1 software commit in flight, 2 engine
+       flip pending, 3 engine flip in flight, 4 active LUT bank, 5 the
+       engine owns the LUT banks, 6 a pending or in-flight software commit
+       carries a flip, 9:8 pending mode
+   * - 0x110
+     - ``EPOCH``
+     - RO
+     - configuration epoch, 32 bits, wraps
+   * - 0x114
+     - ``ADAPT_CTRL``
+     - RW
+     - 0 adaptation enable (requested); the effective owner is
+       ``COMMIT_STATUS`` bit 5
+   * - 0x118
+     - ``OBS_ANT_CTRL``
+     - RW
+     - 0 observation enable, 25:16 coarse observation delay in beats
+   * - 0x120
+     - ``STALL_COUNT``
+     - RO
+     - cycles in which the path held a sample but could not advance
+   * - 0x124
+     - ``GAP_COUNT``
+     - RO
+     - cycles after the first accepted sample with the input buffer empty
+   * - 0x128
+     - ``CFR1_MISS``
+     - RO
+     - stage 1 peaks that found no free generator
+   * - 0x12C
+     - ``CFR2_MISS``
+     - RO
+     - stage 2 peaks that found no free generator
+   * - 0x130
+     - ``CLIP_COUNT``
+     - RO
+     - samples scaled by the polar clip
+   * - 0x134
+     - ``DPD_SAT``
+     - RO
+     - actuator output samples saturated
+
+Counters are 32 bits, saturate at the top and are cleared only by the
+hardware reset. The offsets 0x140 to 0x17C (power meters and CCDF
+counters), 0x180 to 0x1BC (coefficient table) and 0x1C0 to 0x1FC
+(adaptation status) are reserved for units that are not built yet and
+answer with ``pslverr``.
+
+Settings group
+~~~~~~~~~~~~~~
+
+The shadow group is at offsets 0x000 to 0x02C and the active group at
+0x080 to 0x0AC. The hardware reset loads both with the defaults below.
+Group offsets 0x030 to 0x03C are reserved for the overpower settings and
+answer with ``pslverr``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - default
+     - fields
+   * - 0x00
+     - ``CFR1_THRESH``
+     - 0x0000_7FFF
+     - 15:0 stage 1 magnitude threshold, unsigned, 15 fraction bits
+   * - 0x04
+     - ``CFR1_CTRL``
+     - 0
+     - 0 enable, 1 pulse bank, 15:8 pulse half length h (0 to 128)
+   * - 0x08
+     - ``CFR2_THRESH``
+     - 0x0000_7FFF
+     - as ``CFR1_THRESH`` for stage 2
+   * - 0x0C
+     - ``CFR2_CTRL``
+     - 0
+     - as ``CFR1_CTRL`` for stage 2
+   * - 0x10
+     - ``CLIP_CEIL``
+     - 0x0000_7FFF
+     - 15:0 polar clip ceiling, unsigned, 15 fraction bits
+   * - 0x14
+     - ``DPD_CTRL``
+     - 0x4000_0001
+     - 0 actuator bypass, 31:16 LUT index scale, unsigned, 14 fraction
+       bits
+   * - 0x18
+     - ``DPD_DELAY0``
+     - 0x4444_4444
+     - LUTs 0 to 3, one byte each: 2:0 signal delay m, 6:4 envelope
+       delay e
+   * - 0x1C
+     - ``DPD_DELAY1``
+     - 0x4444_4444
+     - LUTs 4 to 7
+   * - 0x20
+     - ``DPD_DELAY2``
+     - 0x4444_4444
+     - LUTs 8 to 11 (large build; reads zero and ignores writes in the
+       small build)
+   * - 0x24
+     - ``TRIM``
+     - 0x0000_4000
+     - 15:0 gain I, 31:16 gain Q, 14 fraction bits
+   * - 0x28
+     - ``OUT_CTRL``
+     - 0x0000_0001
+     - 0 mute
+   * - 0x2C
+     - ``OUT_RAMP``
+     - 0x0000_0040
+     - 15:0 mute and unmute ramp length in DAC samples
+
+A cancellation pulse is centred on tap 128. Half length h plays taps
+128 - h to 128 + h, limited to 0 to 255, and treats every other tap as
+zero. The delays m and e count samples within an 8-sample window whose
+centre tap is 4.
+
+Observation registers
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - fields
+   * - 0x0400
+     - ``OBS_CTRL``
+     - RW
+     - 0 continuous captures, 1 single-shot request (write one, reads
+       zero), 2 hold
+   * - 0x0404
+     - ``OBS_SETTLE``
+     - RW
+     - 15:0 settle time in cycles after every change of ``obs_ant_sel``
+   * - 0x0408
+     - ``OBS_STATUS``
+     - RO
+     - 0 capture running, 1 buffer holds a finished capture, 2 held,
+       3 TDD pattern aligned, 5:4 antenna selected
+   * - 0x040C
+     - ``CAP_TAG``
+     - RO
+     - 1:0 antenna, 4 live LUT bank, 31:16 epoch bits 15:0 of the last
+       finished capture
+   * - 0x0410
+     - ``CAP_TIME_LO``
+     - RO
+     - time count at the first captured sample, bits 31:0
+   * - 0x0414
+     - ``CAP_TIME_HI``
+     - RO
+     - bits 63:32
+   * - 0x0418
+     - ``CAP_REASON``
+     - RO
+     - 3:0 reason code of the last discard
+   * - 0x041C
+     - ``CAP_DONE``
+     - RO
+     - finished captures
+   * - 0x0420
+     - ``CAP_DISCARDS``
+     - RO
+     - discarded captures
+   * - 0x0424
+     - ``TDD_CTRL``
+     - RW
+     - 5:0 slots in the downlink pattern (1 to 40)
+   * - 0x0428
+     - ``TDD_T0_LO``
+     - RW
+     - time count of a slot strobe that starts pattern slot 0, bits 31:0
+   * - 0x042C
+     - ``TDD_T0_HI``
+     - RW
+     - bits 63:32
+   * - 0x0500 to 0x059C
+     - ``DL_PATTERN``
+     - RW
+     - one word a slot, bit s set when symbol s of that slot is downlink
+
+The discard reason codes are 1 epoch change, 2 antenna muted or
+ramping, 3 path stall, 4 observation gap, 5 symbol that is not downlink
+and 6 soft reset. The addresses 0x0800 to 0x0FFC are reserved for the
+adaptation engine and answer with ``pslverr``.
+
+Commits
+-------
+
+Software writes the shadow group, then writes ``COMMIT_CTRL`` with
+``REQUEST`` set. The request is armed in the cycle after the APB write
+completes and lands on one accepted sample:
+
+* mode 0 (tag) on the first sample accepted in a cycle whose time count
+  is at or after the 64-bit tag in ``TAG_HI`` and ``TAG_LO``,
+* mode 1 (symbol) on the next sample accepted with ``tuser`` set,
+* mode 2 (sample) on the next accepted sample.
+
+A sample is accepted in a cycle where ``tvalid`` and ``tready`` are both
+high. When a commit lands, the shadow group is copied into the active
+group in that cycle, the sample carries the token, ``EPOCH`` increments
+and ``IRQ_STATUS`` records the landing. Each stage keeps a working copy of
+the settings it uses and loads each setting from the active group when the
+token reaches the register that uses it. Every sample is therefore
+processed under the old settings in every stage or the new settings in
+every stage. A setting that is used for a later step of a sample that is
+already inside the stage (the CFR threshold and pulse bank of a detected
+peak, for example) is carried with that sample. A software commit is
+pending from the request until it lands and in flight from its landing
+until its token leaves the output stage.
+
+The tag must be at least ``HDFE_TAG_LEAD`` (4) cycles ahead of the time
+count in the cycle the APB write completes: a tag equal to the time count
+plus 4 is armed, a tag equal to the time count plus 3 or less is rejected.
+While a tag is armed, the time count must increase by exactly one every
+cycle. Any other step (a jump forward, a jump back or a hold) rejects the
+tag in that cycle. A rejected tag sets the antenna's reject bit in
+``IRQ_STATUS`` and leaves nothing pending. The APB write of a request that
+is rejected completes without ``pslverr``.
+
+One software commit per antenna may be pending or in flight. A request
+while one is pending or in flight, a request with ``MODE`` 3, or a write
+that sets both ``REQUEST`` and ``CANCEL`` gets ``pslverr``, sets the
+antenna's refused bit and changes nothing. ``CANCEL`` drops a pending
+commit. It has no effect on a commit in flight or when nothing is
+pending, and completes without error. Writes to the shadow group, to
+``TAG_LO`` and to ``TAG_HI`` while a software commit is pending or in
+flight get ``pslverr``.
+
+LUT bank and flips
+~~~~~~~~~~~~~~~~~~
+
+The active LUT bank select (``COMMIT_STATUS`` bit 4) is not part of the
+settings group. It is zero after the hardware reset and changes only on a
+flip. While software owns the LUT banks, a software commit with ``FLIP``
+set also toggles the active bank on the sample where it lands, and the
+sample carries the flip bit. While the engine owns the banks, a software
+request with ``FLIP`` set gets ``pslverr``, sets the flip-refused bit and
+changes nothing.
+
+The adaptation engine has its own request slot per antenna, so an engine
+flip can be pending or land while a software commit is pending. An engine
+flip carries the epoch and the live bank it expects. It lands on the next
+accepted sample, and it is refused at landing, with the flip-refused bit
+set and nothing changed, if the epoch or the live bank differ from what it
+carries, or if a software commit lands on the same sample. A landed engine
+flip toggles the active bank, increments the epoch and is in flight until
+its sample leaves the output stage. Software commits and engine flips may
+be in flight together, because an engine flip changes only the bank
+select and a software commit while the engine owns the banks never
+carries a flip.
+
+The owner changes as follows. ``ADAPT_CTRL`` bit 0 is the request. The
+engine becomes owner when the bit is one, no software commit carrying a
+flip is pending or in flight, and the engine is between iterations.
+Software becomes owner when the bit is zero and no engine flip is in
+flight; a pending engine flip is then dropped as refused and a running
+iteration is aborted.
+
+Epoch
+~~~~~
+
+``EPOCH`` increments by one on every landed commit or engine flip and on
+every assertion of the antenna's path soft reset. Its reset value is 0.
+
+Memory window
+-------------
+
+The AXI4 window serves INCR bursts of up to 256 beats of 16 bytes
+(``size`` 4). Read and write channels work independently. Each beat's
+address is decoded alone, so a burst can get different responses on
+different beats. Bursts must not cross a 4 KiB boundary, as the AXI4
+protocol requires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - byte address
+     - contents
+   * - 0x000000 to 0x00FFFF
+     - capture buffer x, sample k at 4 k
+   * - 0x010000 to 0x01FFFF
+     - capture buffer u
+   * - 0x020000 to 0x02FFFF
+     - capture buffer y
+   * - 0x100000 + 0x1000 a + 0x800 s + 0x400 b
+     - pulse bank b of CFR stage s + 1 of antenna a, tap t at 4 t
+   * - 0x200000 + 0x2000 a + 0x1000 b + 0x100 k
+     - LUT k of bank b of antenna a, entry j at 4 j
+
+Every other address, an antenna beyond ``NUM_ANT`` and a LUT beyond
+``NUM_LUT`` answer with DECERR. A burst with ``size`` other than 4 or
+``burst`` other than INCR answers SLVERR on every beat and reaches no
+memory. A write beat whose strobe covers part of a 32-bit word answers
+SLVERR and writes nothing. A beat whose strobe covers whole words writes
+those words only. A write burst answers with the worst response of its
+beats (DECERR over SLVERR over OKAY).
+
+Ownership decides the remaining responses:
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - read
+     - write
+   * - LUT bank
+     - always, from the mirror
+     - only while software owns the banks, only to the bank that is not
+       active, and only while no token or flip of the antenna is in
+       flight
+   * - pulse bank
+     - only while the bank is writable
+     - only while neither the active group nor the stage's working copy
+       selects the bank, no generator reads it and no token of the antenna
+       is in flight
+   * - capture buffer
+     - only while no capture is writing
+     - only while no capture or processing runs
+
+A refused beat answers SLVERR and changes nothing. While an antenna's
+path is in soft reset its LUT and pulse banks answer SLVERR, and while
+the engine is in soft reset the capture buffer answers SLVERR. Where a
+read and a write meet on one address the order is free, per 32-bit word:
+the read returns the old or the new word. Software that needs the new
+word waits for the write response.
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - reset
+     - clears
+     - keeps
+   * - ``rst_n``
+     - everything: registers to their defaults, active LUT bank 0,
+       actuator bypassed, CFR stages disabled, counters, epochs,
+       ``IRQ_STATUS``, TDD alignment
+     - RAM contents, which are unknown after power-up
+   * - path soft reset of antenna a
+     - the path's pipeline, skid and egress buffers, the antenna's
+       pending and in-flight commits and engine flip, a capture of the
+       antenna (discarded, reason 6)
+     - shadow and active groups, active LUT bank, counters, RAM contents,
+       ``IRQ_STATUS``; the epoch increments
+   * - engine soft reset
+     - the observation schedule, a running capture (discarded, reason 6),
+       the adaptation iteration
+     - registers, capture buffer contents, TDD alignment, counters
+
+While an antenna's path is in reset its ``tready`` and ``tvalid`` are low.
+The first sample accepted after release carries a forced token with the
+flip bit, so every stage reloads its working copy from the active group
+before it processes that sample. The output stage leaves a path reset
+muted. The forced token never unmutes it: only a later commit that lands
+with ``OUT_CTRL`` mute clear starts the unmute ramp. The register file is
+never reset by a soft reset, and an APB access in the first cycle after
+any reset ends completes normally.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - commit lands on the sample where a tag is rejected by a time jump
+     - the rejection wins, nothing lands
+   * - ``CANCEL`` written in the cycle a commit lands
+     - the commit lands, the cancel has no effect
+   * - software commit and engine flip due on the same sample
+     - the software commit lands, the engine flip is refused
+   * - path soft reset asserted while a commit is pending or in flight
+     - the commit is dropped, the active group keeps what had landed
+   * - shadow write in the cycle a commit is requested
+     - the APB is one port, so the two writes are ordered by the bus
+   * - bus write to a LUT bank in the cycle a flip lands
+     - refused (SLVERR)
+   * - event and W1C of the same ``IRQ_STATUS`` bit in one cycle
+     - the bit stays set

@@ -1,0 +1,209 @@
+`ifndef HDFE_DEFS_VH
+`define HDFE_DEFS_VH
+
+// sample formats
+`define HDFE_SAMPLE_W        16
+`define HDFE_CPLX_W          32
+`define HDFE_DAC_W           64
+`define HDFE_OBS_W           64
+`define HDFE_TIME_W          64
+
+// sideband bits carried with every sample
+`define HDFE_SB_W            5
+`define HDFE_SB_SOS          0
+`define HDFE_SB_SOT          1
+`define HDFE_SB_TOK          2
+`define HDFE_SB_FLIP         3
+`define HDFE_SB_FORCE        4
+
+// buses
+`define HDFE_APB_ADDR_W      16
+`define HDFE_APB_DATA_W      32
+`define HDFE_AXI_ADDR_W      24
+`define HDFE_AXI_DATA_W      128
+`define HDFE_AXI_STRB_W      16
+`define HDFE_AXI_RESP_OKAY   2'b00
+`define HDFE_AXI_RESP_SLVERR 2'b10
+`define HDFE_AXI_RESP_DECERR 2'b11
+`define HDFE_AXI_BURST_INCR  2'b01
+`define HDFE_AXI_SIZE_FULL   3'd4
+
+// window target ports
+`define HDFE_TGT_ADDR_W      14
+`define HDFE_CAP_WORDS       12288
+`define HDFE_PULSE_WORDS     256
+`define HDFE_LUT_WORDS       512
+
+// window map, byte addresses
+`define HDFE_WIN_CAP_BASE    24'h000000
+`define HDFE_WIN_CAP_SIZE    24'h030000
+`define HDFE_WIN_CAP_X       24'h000000
+`define HDFE_WIN_CAP_U       24'h010000
+`define HDFE_WIN_CAP_Y       24'h020000
+`define HDFE_WIN_PULSE_BASE  24'h100000
+`define HDFE_WIN_PULSE_ANT   24'h001000
+`define HDFE_WIN_PULSE_STAGE 24'h000800
+`define HDFE_WIN_PULSE_BANK  24'h000400
+`define HDFE_WIN_LUT_BASE    24'h200000
+`define HDFE_WIN_LUT_ANT     24'h002000
+`define HDFE_WIN_LUT_BANK    24'h001000
+`define HDFE_WIN_LUT_TABLE   24'h000100
+
+// capture buffer
+`define HDFE_CAP_SAMPLES     16384
+`define HDFE_CAP_MACRO_WORDS 256
+`define HDFE_CAP_MACRO_W     256
+
+// cfr
+`define HDFE_CFR_GENS        8
+`define HDFE_PULSE_TAPS      256
+`define HDFE_PULSE_CENTRE    128
+`define HDFE_PULSE_MEM_WORDS 32
+
+// predistortion
+`define HDFE_LUT_ENTRIES     64
+`define HDFE_LUT_INDEX_W     6
+`define HDFE_LUT_FRAC_W      10
+`define HDFE_DPD_WINDOW      8
+`define HDFE_DPD_CENTRE      4
+`define HDFE_DPD_DELAY_W     3
+
+// commit modes
+`define HDFE_MODE_W          2
+`define HDFE_MODE_TAG        2'd0
+`define HDFE_MODE_SYMBOL     2'd1
+`define HDFE_MODE_SAMPLE     2'd2
+`define HDFE_TAG_LEAD        4
+
+// settings group, one 32-bit word per register
+`define HDFE_GRP_WORDS       16
+`define HDFE_GRP_W           512
+`define HDFE_GRP_CFR1_THRESH 0
+`define HDFE_GRP_CFR1_CTRL   1
+`define HDFE_GRP_CFR2_THRESH 2
+`define HDFE_GRP_CFR2_CTRL   3
+`define HDFE_GRP_CLIP_CEIL   4
+`define HDFE_GRP_DPD_CTRL    5
+`define HDFE_GRP_DPD_DELAY0  6
+`define HDFE_GRP_DPD_DELAY1  7
+`define HDFE_GRP_DPD_DELAY2  8
+`define HDFE_GRP_TRIM        9
+`define HDFE_GRP_OUT_CTRL    10
+`define HDFE_GRP_OUT_RAMP    11
+`define HDFE_GRP_MAPPED      12
+
+// settings fields
+`define HDFE_CFR_EN_BIT      0
+`define HDFE_CFR_BANK_BIT    1
+`define HDFE_CFR_HALF_LSB    8
+`define HDFE_CFR_HALF_W      8
+`define HDFE_DPD_BYPASS_BIT  0
+`define HDFE_DPD_SCALE_LSB   16
+`define HDFE_DPD_SCALE_W     16
+`define HDFE_OUT_MUTE_BIT    0
+`define HDFE_OUT_RAMP_W      16
+
+// settings defaults
+`define HDFE_DEF_CFR_THRESH  32'h0000_7fff
+`define HDFE_DEF_CFR_CTRL    32'h0000_0000
+`define HDFE_DEF_CLIP_CEIL   32'h0000_7fff
+`define HDFE_DEF_DPD_CTRL    32'h4000_0001
+`define HDFE_DEF_DPD_DELAY   32'h4444_4444
+`define HDFE_DEF_TRIM        32'h0000_4000
+`define HDFE_DEF_OUT_CTRL    32'h0000_0001
+`define HDFE_DEF_OUT_RAMP    32'h0000_0040
+
+// global registers
+`define HDFE_REG_ID          16'h0000
+`define HDFE_REG_BUILD       16'h0004
+`define HDFE_REG_SOFT_RESET  16'h0008
+`define HDFE_REG_TIME_LO     16'h000c
+`define HDFE_REG_TIME_HI     16'h0010
+`define HDFE_REG_IRQ_STATUS  16'h0020
+`define HDFE_REG_IRQ_ENABLE  16'h0024
+`define HDFE_REG_IRQ_PENDING 16'h0028
+`define HDFE_ID_VALUE        32'h4844_4645
+`define HDFE_SOFT_ENGINE_BIT 8
+
+// interrupt status bits
+`define HDFE_IRQ_REJECT_LSB  0
+`define HDFE_IRQ_REFUSE_LSB  4
+`define HDFE_IRQ_FLIPREF_LSB 8
+`define HDFE_IRQ_LANDED_LSB  12
+`define HDFE_IRQ_OVERPWR_LSB 16
+`define HDFE_IRQ_CAP_DONE    24
+`define HDFE_IRQ_CAP_DISCARD 25
+`define HDFE_IRQ_ADAPT_HALT  26
+
+// observation registers
+`define HDFE_REG_OBS_CTRL    16'h0400
+`define HDFE_REG_OBS_SETTLE  16'h0404
+`define HDFE_REG_OBS_STATUS  16'h0408
+`define HDFE_REG_CAP_TAG     16'h040c
+`define HDFE_REG_CAP_TIME_LO 16'h0410
+`define HDFE_REG_CAP_TIME_HI 16'h0414
+`define HDFE_REG_CAP_REASON  16'h0418
+`define HDFE_REG_CAP_DONE    16'h041c
+`define HDFE_REG_CAP_DISCARD 16'h0420
+`define HDFE_REG_TDD_CTRL    16'h0424
+`define HDFE_REG_TDD_T0_LO   16'h0428
+`define HDFE_REG_TDD_T0_HI   16'h042c
+`define HDFE_REG_DL_PATTERN  16'h0500
+`define HDFE_DL_SLOTS        40
+`define HDFE_SYMBOLS_PER_SLOT 14
+`define HDFE_OBS_CONT_BIT    0
+`define HDFE_OBS_SINGLE_BIT  1
+`define HDFE_OBS_HOLD_BIT    2
+
+// capture discard reasons
+`define HDFE_REASON_W        4
+`define HDFE_REASON_NONE     4'd0
+`define HDFE_REASON_EPOCH    4'd1
+`define HDFE_REASON_MUTE     4'd2
+`define HDFE_REASON_STALL    4'd3
+`define HDFE_REASON_OBS_GAP  4'd4
+`define HDFE_REASON_UPLINK   4'd5
+`define HDFE_REASON_RESET    4'd6
+
+// per-antenna registers
+`define HDFE_REG_ANT_BASE    16'h1000
+`define HDFE_REG_ANT_STRIDE  16'h0400
+`define HDFE_ANT_SHADOW      10'h000
+`define HDFE_ANT_ACTIVE      10'h080
+`define HDFE_ANT_COMMIT_CTRL 10'h100
+`define HDFE_ANT_TAG_LO      10'h104
+`define HDFE_ANT_TAG_HI      10'h108
+`define HDFE_ANT_COMMIT_STAT 10'h10c
+`define HDFE_ANT_EPOCH       10'h110
+`define HDFE_ANT_ADAPT_CTRL  10'h114
+`define HDFE_ANT_OBS_CTRL    10'h118
+`define HDFE_ANT_STALL_CNT   10'h120
+`define HDFE_ANT_GAP_CNT     10'h124
+`define HDFE_ANT_CFR1_MISS   10'h128
+`define HDFE_ANT_CFR2_MISS   10'h12c
+`define HDFE_ANT_CLIP_CNT    10'h130
+`define HDFE_ANT_DPD_SAT     10'h134
+`define HDFE_ANT_COUNTERS    6
+
+// commit control fields
+`define HDFE_CC_MODE_LSB     0
+`define HDFE_CC_FLIP_BIT     4
+`define HDFE_CC_REQUEST_BIT  8
+`define HDFE_CC_CANCEL_BIT   9
+
+// commit status fields
+`define HDFE_CS_PENDING_BIT  0
+`define HDFE_CS_FLIGHT_BIT   1
+`define HDFE_CS_EPEND_BIT    2
+`define HDFE_CS_EFLIGHT_BIT  3
+`define HDFE_CS_BANK_BIT     4
+`define HDFE_CS_OWNER_BIT    5
+`define HDFE_CS_FLIPPEND_BIT 6
+`define HDFE_CS_MODE_LSB     8
+
+// observation per-antenna control fields
+`define HDFE_OBS_EN_BIT      0
+`define HDFE_OBS_DELAY_LSB   16
+`define HDFE_OBS_DELAY_W     10
+
+`endif
