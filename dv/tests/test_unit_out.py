@@ -1,0 +1,434 @@
+import importlib.util
+import math
+import shutil
+import subprocess
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+ROOT = Path(__file__).resolve().parents[2]
+BUILD = ROOT / "build" / "out"
+INCLUDE = ROOT / "rtl" / "include"
+
+BENCHES = {
+    "tb_hb_interp": ["rtl/hdfe_hb_interp.v", "dv/unit/out/tb_hb_interp.sv"],
+    "tb_polar_clip": [
+        "rtl/hdfe_polar_clip.v",
+        "rtl/hdfe_clip_rsqrt.v",
+        "rtl/check/hdfe_clip_check.sv",
+        "dv/unit/out/tb_polar_clip.sv",
+    ],
+    "tb_tx_output": [
+        "rtl/hdfe_tx_output.v",
+        "rtl/hdfe_out_trim.v",
+        "rtl/hdfe_out_step.v",
+        "rtl/hdfe_out_ramp.v",
+        "rtl/hdfe_out_egress.v",
+        "rtl/check/hdfe_out_check.sv",
+        "dv/unit/out/tb_tx_output.sv",
+    ],
+}
+
+SB_TOK, SB_FLIP, SB_FORCE = 4, 8, 16
+HB_LATENCY = 13
+CLIP_LATENCY = 11
+OUT_LATENCY = 7
+SEEDS = [(1, 0), (2, 30), (3, 60)]
+
+
+def load_design():
+    spec = importlib.util.spec_from_file_location(
+        "hdfe_hb_design", ROOT / "rtl" / "gen" / "hdfe_hb_design.py")
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def clamp16(value):
+    return max(-32768, min(32767, value))
+
+
+def to_signed16(value):
+    value &= 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
+
+
+def pack(i, q):
+    return ((q & 0xFFFF) << 16) | (i & 0xFFFF)
+
+
+def unpack(word):
+    return to_signed16(word), to_signed16(word >> 16)
+
+
+# interpolator, written from the datapath document
+
+def interp_model(x, coefs, p):
+    """pass-through and halfway sample of pair p for one component"""
+    def at(n):
+        return x[n] if 0 <= n < len(x) else 0
+
+    acc = 16384 + sum(c * (at(p - i) + at(p + 1 + i)) for i, c in enumerate(coefs))
+    return at(p), clamp16(acc >> 15)
+
+
+# polar clip, written from the datapath document
+
+def rsqrt_tables():
+    base, slope = {}, {}
+    for k in range(64, 257):
+        u = (256 * k + 128) / 65536.0
+        base[k] = math.floor(32768 * (u ** -0.5 + u ** -1.5 / 1024))
+        slope[k] = math.ceil(1024 * u ** -1.5)
+    return base, slope
+
+
+def clip_model(i, q, ceil, tables):
+    base, slope = tables
+    m = i * i + q * q
+    if m <= ceil * ceil:
+        return i, q, 0
+    cm = max(ceil, 1) - 1
+    e = (32 - m.bit_length()) >> 1
+    mn = m << (2 * e)
+    h = (mn >> 16) + (1 if mn & 0xFFFF else 0)
+    k, f = h >> 8, h & 255
+    r = base[k] - ((slope[k] * f + 4095) >> 12)
+    s = (cm * r) >> (15 - e)
+    return (s * i + 32768) >> 16, (s * q + 32768) >> 16, 1
+
+
+# output stage, written from the datapath document
+
+UNITY = 1 << 32
+
+
+def ramp_step(length):
+    return (2 ** 32 - 1) // max(length, 1) + 1
+
+
+def trim_model(i, q, trim):
+    wr, wi = to_signed16(trim), to_signed16(trim >> 16)
+    re = i * wr - q * wi
+    im = i * wi + q * wr
+    return clamp16((re + 8192) >> 14), clamp16((im + 8192) >> 14)
+
+
+def ramp_apply(value, gain):
+    level = (gain >> 17) + ((gain >> 16) & 1)
+    return (value * level + 16384) >> 15
+
+
+class OutModel:
+    def __init__(self):
+        self.trim = 0x4000
+        self.mute = 1
+        self.step = ramp_step(64)
+        self.gain = 0
+
+    def pair(self, data, sb, trim, ctrl, length):
+        if sb & SB_TOK:
+            self.trim = trim
+            self.step = ramp_step(length)
+            mute = ctrl & 1
+            self.mute = (mute | self.mute) if sb & SB_FORCE else mute
+        gains = []
+        for _ in range(2):
+            if self.mute:
+                self.gain = max(self.gain - self.step, 0)
+            else:
+                self.gain = min(self.gain + self.step, UNITY)
+            gains.append(self.gain)
+        out = 0
+        for lane in range(2):
+            i, q = unpack(data >> (32 * lane))
+            ti, tq = trim_model(i, q, self.trim)
+            yi, yq = ramp_apply(ti, gains[lane]), ramp_apply(tq, gains[lane])
+            out |= pack(yi, yq) << (32 * lane)
+        return out
+
+
+# builds and runs
+
+def verilate(name):
+    obj = BUILD / f"obj_{name}"
+    if obj.exists():
+        shutil.rmtree(obj)
+    command = [
+        "verilator", "--binary", "--timing", "--assert",
+        "--x-initial", "unique", "--x-assign", "unique",
+        "-Wno-fatal", "-Wno-lint", "-Wno-style",
+        f"-I{INCLUDE}",
+        "--top-module", name,
+        "--Mdir", str(obj),
+        "-o", name,
+        "-CFLAGS", "-O1",
+    ] + [str(ROOT / path) for path in BENCHES[name]]
+    BUILD.mkdir(parents=True, exist_ok=True)
+    result = subprocess.run(command, cwd=BUILD, capture_output=True, text=True)
+    assert result.returncode == 0, result.stdout[-4000:] + result.stderr[-4000:]
+    return obj / name
+
+
+@pytest.fixture(scope="module")
+def binaries():
+    if shutil.which("verilator") is None:
+        pytest.fail("verilator is not on PATH, the unit benches cannot run")
+    return {name: verilate(name) for name in BENCHES}
+
+
+def run(binary, directory, args, seed, pass_line):
+    command = [str(binary), f"+dir={directory}", f"+seed={seed}",
+               "+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + args
+    result = subprocess.run(command, cwd=directory, capture_output=True, text=True,
+                            timeout=600)
+    log = result.stdout + result.stderr
+    (directory / "run.log").write_text(log)
+    assert result.returncode == 0, log[-4000:]
+    assert pass_line in log, log[-4000:]
+    assert "%Error" not in log and "Assertion failed" not in log, log[-4000:]
+    return [line.split() for line in (directory / "out.hex").read_text().split("\n") if line]
+
+
+def case_dir(name):
+    directory = BUILD / name
+    directory.mkdir(parents=True, exist_ok=True)
+    return directory
+
+
+# interpolator
+
+def test_hb_include_is_current():
+    result = subprocess.run(
+        ["python3", str(ROOT / "rtl" / "gen" / "hdfe_hb_design.py"), "--check"],
+        capture_output=True, text=True)
+    assert result.returncode == 0, result.stdout + result.stderr
+
+
+def test_hb_coefficients():
+    coefs = load_design().design()
+    assert len(coefs) == 6
+    assert 2 * sum(coefs) == 32768
+    assert all(abs(c) < 32768 for c in coefs)
+
+
+def hb_run(binaries, name, xi, xq, sbs, seed, stall):
+    directory = case_dir(f"hb_{name}_seed{seed}")
+    count = len(xi)
+    lines = [f"{sbs[n]:02x}{pack(xi[n], xq[n]):08x}" for n in range(count)]
+    (directory / "in.hex").write_text("\n".join(lines) + "\n")
+    rows = run(binaries["tb_hb_interp"], directory, [f"+samples={count}", f"+stall={stall}"],
+               seed, "TB_HB_INTERP PASS")
+    assert len(rows) == count
+    return rows
+
+
+def hb_check(rows, xi, xq, sbs, coefs):
+    for k, (sb, data) in enumerate(rows):
+        p = k - HB_LATENCY
+        word = int(data, 16)
+        got = unpack(word) + unpack(word >> 32)
+        pass_i, mid_i = interp_model(xi, coefs, p)
+        pass_q, mid_q = interp_model(xq, coefs, p)
+        expect = (pass_i, pass_q, mid_i, mid_q)
+        expect_sb = sbs[p] if p >= 0 else 0
+        assert got == expect, f"pair {p}: {got} != {expect}"
+        assert int(sb, 16) == expect_sb, f"pair {p}: sideband"
+
+
+@pytest.mark.parametrize("seed,stall", SEEDS)
+def test_hb_impulse(binaries, seed, stall):
+    """impulse response against the coefficients the design script computes"""
+    coefs = load_design().design()
+    count = 80
+    xi = [0] * count
+    xq = [0] * count
+    xi[10] = 32767
+    xq[40] = -32768
+    sbs = [0] * count
+    sbs[10] = SB_TOK
+    rows = hb_run(binaries, "impulse", xi, xq, sbs, seed, stall)
+
+    # the response itself, read straight off the log
+    response_i = []
+    for k in range(10 + HB_LATENCY - 6, 10 + HB_LATENCY + 6):
+        word = int(rows[k][1], 16)
+        response_i += [to_signed16(word), to_signed16(word >> 32)]
+    expect = [0] * 24
+    design = load_design()
+    taps = design.impulse_response(coefs)
+    centre = 2 * len(coefs) - 1
+    for t, h in enumerate(taps):
+        index = t - centre + 12
+        if 0 <= index < 24:
+            expect[index] = (int(round(h * 2 ** 15)) * 32767 + 16384) >> 15
+    assert response_i == expect
+
+    hb_check(rows, xi, xq, sbs, coefs)
+
+
+@pytest.mark.parametrize("seed,stall", SEEDS)
+def test_hb_random(binaries, seed, stall):
+    """random and full-scale samples, so the rounding and saturation are both hit"""
+    coefs = load_design().design()
+    rng = np.random.default_rng(seed)
+    count = 4000
+    xi = [int(v) for v in rng.integers(-32768, 32768, count)]
+    xq = [int(v) for v in rng.integers(-2000, 2000, count)]
+    for n in range(0, count, 50):
+        for j in range(6):
+            if n + j < count:
+                sign = 1 if j % 2 == 0 else -1
+                xi[n + j] = 32767 if sign > 0 else -32768
+    sbs = [int(v) for v in rng.integers(0, 32, count)]
+    rows = hb_run(binaries, "random", xi, xq, sbs, seed, stall)
+    hb_check(rows, xi, xq, sbs, coefs)
+
+
+# polar clip
+
+@pytest.mark.parametrize("seed,stall", SEEDS)
+def test_clip_random(binaries, seed, stall):
+    """random samples under random ceilings, each committed with a token"""
+    tables = rsqrt_tables()
+    rng = np.random.default_rng(100 + seed)
+    pairs = 20000
+    directory = case_dir(f"clip_seed{seed}")
+    ceil = 0x7FFF
+    lines, ceils, sbs, data = [], [], [], []
+    for n in range(pairs):
+        sb = int(rng.integers(0, 4))
+        if n % 97 == 0:
+            sb |= SB_TOK
+            choice = rng.integers(0, 4)
+            if choice == 0:
+                ceil = int(rng.integers(0, 64))
+            elif choice == 1:
+                ceil = int(rng.integers(0, 65536))
+            else:
+                ceil = int(rng.integers(4096, 32768))
+        word = 0
+        for lane in range(2):
+            shift = int(rng.integers(0, 12))
+            i = int(rng.integers(-32768, 32768)) >> shift
+            q = int(rng.integers(-32768, 32768)) >> shift
+            if rng.integers(0, 50) == 0:
+                i, q = -32768, -32768
+            word |= pack(i, q) << (32 * lane)
+        lines.append(f"{ceil:04x}{sb:02x}{word:016x}")
+        ceils.append(ceil)
+        sbs.append(sb)
+        data.append(word)
+    (directory / "in.hex").write_text("\n".join(lines) + "\n")
+    rows = run(binaries["tb_polar_clip"], directory, [f"+pairs={pairs}", f"+stall={stall}"],
+               seed, "TB_POLAR_CLIP PASS")
+    assert len(rows) == pairs
+
+    count = 0
+    clipped_any = 0
+    for k, (sb, word, clip_count) in enumerate(rows):
+        p = k - CLIP_LATENCY
+        got = int(word, 16)
+        if p < 0:
+            assert got == 0 and int(sb, 16) == 0
+            assert int(clip_count, 16) == 0
+            continue
+        expect = 0
+        for lane in range(2):
+            i, q = unpack(data[p] >> (32 * lane))
+            oi, oq, clipped = clip_model(i, q, ceils[p], tables)
+            assert oi * oi + oq * oq <= ceils[p] ** 2 or not clipped
+            count += clipped
+            clipped_any += clipped
+            expect |= pack(oi, oq) << (32 * lane)
+        assert got == expect, f"pair {p}: {got:016x} != {expect:016x}"
+        assert int(sb, 16) == sbs[p]
+        assert int(clip_count, 16) == count, f"pair {p}: clip count"
+    assert clipped_any > 1000
+
+
+def test_clip_table_bound():
+    """every h from 2^14 to 2^16 gives r^2 h <= 2^46"""
+    base, slope = rsqrt_tables()
+    for h in range(16384, 65537):
+        k, f = h >> 8, h & 255
+        r = base[k] - ((slope[k] * f + 4095) >> 12)
+        assert r * r * h <= 2 ** 46, h
+        assert 0 < r < 65536
+
+
+# output stage
+
+def out_case(rng, pairs):
+    """settings change 40 pairs ahead of the token that loads them"""
+    trim, ctrl, length = 0x4000, 1, 64
+    pending = None
+    rows = []
+    events = {}
+    # the first pair is forced, as after a path reset, but late enough for
+    # the step divider, which has the whole path ahead of it in the block
+    position = 40
+    events[position] = ("force", None)
+    position += 60
+    while position < pairs - 100:
+        kind = rng.integers(0, 3)
+        if kind == 0:
+            setting = (0x4000, 0, int(rng.integers(0, 300)))
+        elif kind == 1:
+            setting = (int(rng.integers(0, 1 << 32)), int(rng.integers(0, 2)),
+                       int(rng.integers(0, 300)))
+        else:
+            setting = (int(rng.integers(0, 1 << 32)), 1, int(rng.integers(0, 3)))
+        events[position] = ("change", setting)
+        events[position + 40] = ("token", None)
+        if rng.integers(0, 6) == 0:
+            events[position + 41] = ("force", None)
+        position += 40 + int(rng.integers(10, 400))
+    for n in range(pairs):
+        sb = int(rng.integers(0, 4))
+        event = events.get(n)
+        if event and event[0] == "change":
+            pending = event[1]
+            trim, ctrl, length = pending
+        elif event and event[0] == "token":
+            sb |= SB_TOK | (SB_FLIP if rng.integers(0, 2) else 0)
+        elif event and event[0] == "force":
+            sb |= SB_TOK | SB_FLIP | SB_FORCE
+        word = 0
+        for lane in range(2):
+            i = int(rng.integers(-32768, 32768))
+            q = int(rng.integers(-32768, 32768))
+            word |= pack(i, q) << (32 * lane)
+        rows.append((trim, ctrl, length, sb, word))
+    return rows
+
+
+@pytest.mark.parametrize("seed,stall", SEEDS)
+def test_output_stage(binaries, seed, stall):
+    rng = np.random.default_rng(200 + seed)
+    pairs = 8000
+    case = out_case(rng, pairs)
+    directory = case_dir(f"out_seed{seed}")
+    lines = [f"{t:08x}{c:08x}{length:08x}{sb:02x}{w:016x}" for t, c, length, sb, w in case]
+    (directory / "in.hex").write_text("\n".join(lines) + "\n")
+    rows = run(binaries["tb_tx_output"], directory,
+               [f"+pairs={pairs}", f"+stall={stall}", f"+ready={stall}"],
+               seed, "TB_TX_OUTPUT PASS")
+
+    model = OutModel()
+    expect = [0] * OUT_LATENCY
+    exits = [(0, 0)] * OUT_LATENCY
+    for trim, ctrl, length, sb, word in case:
+        expect.append(model.pair(word, sb, trim, ctrl, length))
+        exits.append((1 if sb & SB_TOK else 0, 1 if sb & SB_FLIP else 0))
+    beats = [row for row in rows if row[0] == "beat"]
+    pushes = [row for row in rows if row[0] == "push"]
+    assert len(pushes) == pairs
+    assert len(beats) >= pairs - 8
+    for k, row in enumerate(pushes):
+        assert (int(row[1]), int(row[2])) == exits[k], f"push {k}: exit pulses"
+    for k, row in enumerate(beats):
+        assert int(row[1], 16) == expect[k], f"beat {k}: {row[1]} != {expect[k]:016x}"
+    nonzero = sum(1 for value in expect if value)
+    assert nonzero > pairs // 4
