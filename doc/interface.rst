@@ -462,7 +462,8 @@ Observation registers
    * - 0x0428
      - ``TDD_T0_LO``
      - RW
-     - time count of a slot strobe that starts pattern slot 0, bits 31:0
+     - pattern slot 0 starts at the first slot strobe whose time count is
+       at or after this value, bits 31:0
    * - 0x042C
      - ``TDD_T0_HI``
      - RW
@@ -509,14 +510,18 @@ While a tag is armed, the time count must increase by exactly one every
 cycle. Any other step (a jump forward, a jump back or a hold) rejects the
 tag in that cycle. A rejected tag sets the antenna's reject bit in
 ``IRQ_STATUS`` and leaves nothing pending. The APB write of a request that
-is rejected completes without ``pslverr``.
+is rejected completes without ``pslverr``. A tag that fails the lead is
+rejected in the cycle after the APB write, so no later bus access sees it
+pending.
 
 One software commit per antenna may be pending or in flight. A request
 while one is pending or in flight, a request with ``MODE`` 3, or a write
 that sets both ``REQUEST`` and ``CANCEL`` gets ``pslverr``, sets the
 antenna's refused bit and changes nothing. ``CANCEL`` drops a pending
 commit. It has no effect on a commit in flight or when nothing is
-pending, and completes without error. Writes to the shadow group, to
+pending, and completes without error. A request written while the
+antenna's path is held in soft reset stays pending and can land on the
+first sample after release. Writes to the shadow group, to
 ``TAG_LO`` and to ``TAG_HI`` while a software commit is pending or in
 flight get ``pslverr``.
 
@@ -536,7 +541,11 @@ flip can be pending or land while a software commit is pending. An engine
 flip carries the epoch and the live bank it expects. It lands on the next
 accepted sample, and it is refused at landing, with the flip-refused bit
 set and nothing changed, if the epoch or the live bank differ from what it
-carries, or if a software commit lands on the same sample. A landed engine
+carries, or if a software commit lands on the same sample. An engine flip
+request is refused at once while software owns the banks or while the
+engine slot holds a flip that is pending or in flight. A pending engine
+flip that is dropped by a path soft reset is also refused. Engine flips do
+not set the landed bit. A landed engine
 flip toggles the active bank, increments the epoch and is in flight until
 its sample leaves the output stage. Software commits and engine flips may
 be in flight together, because an engine flip changes only the bank

@@ -1,0 +1,109 @@
+`include "hdfe_defs.vh"
+
+module hdfe_regs_check #(
+    parameter NUM_ANT = 4
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           s_apb_psel,
+    input logic                           s_apb_penable,
+    input logic                           s_apb_pwrite,
+    input logic                           s_apb_pready,
+    input logic                           s_apb_pslverr,
+    input logic [            NUM_ANT-1:0] req_valid,
+    input logic [          2*NUM_ANT-1:0] req_mode,
+    input logic [            NUM_ANT-1:0] req_flip,
+    input logic [         64*NUM_ANT-1:0] req_tag,
+    input logic [            NUM_ANT-1:0] req_cancel,
+    input logic [            NUM_ANT-1:0] sw_busy,
+    input logic [            NUM_ANT-1:0] eng_owner,
+    input logic [            NUM_ANT-1:0] land_copy,
+    input logic [NUM_ANT*`HDFE_GRP_W-1:0] act_grp,
+    input logic [            NUM_ANT-1:0] ev_reject,
+    input logic [            NUM_ANT-1:0] ev_landed,
+    input logic [                   31:0] irq_status_reg,
+    input logic [                   31:0] irq_enable_reg,
+    input logic                           irq
+);
+
+  logic apb_write;
+
+  assign apb_write = s_apb_psel & s_apb_penable & s_apb_pwrite;
+
+  // bus
+  ready_always :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pready);
+
+  error_in_access_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_pslverr |-> s_apb_psel && s_apb_penable);
+
+  requests_from_good_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|req_valid) || (|req_cancel) |-> apb_write && !s_apb_pslverr);
+
+  one_request_per_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({req_valid, req_cancel}));
+
+  // interrupt
+  irq_follows_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_reg & irq_enable_reg));
+
+  genvar a;
+  generate
+    for (a = 0; a < NUM_ANT; a = a + 1) begin : g_ant
+      request_accepted_only_when_legal :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          req_valid[a] |-> !sw_busy[a] && req_mode[2*a+:2] != 2'd3 &&
+                           !(req_flip[a] && eng_owner[a]));
+
+      active_changes_on_landing_only :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !land_copy[a] |=> act_grp[a*`HDFE_GRP_W+:`HDFE_GRP_W] ==
+                            $past(
+          act_grp[a*`HDFE_GRP_W+:`HDFE_GRP_W]
+      ));
+
+      tag_holds_while_busy :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sw_busy[a] |=> req_tag[64*a+:64] == $past(
+          req_tag[64*a+:64]
+      ));
+
+      landed_is_recorded :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ev_landed[a] |=> irq_status_reg[`HDFE_IRQ_LANDED_LSB+a]);
+
+      reject_is_recorded :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ev_reject[a] |=> irq_status_reg[`HDFE_IRQ_REJECT_LSB+a]);
+    end
+  endgenerate
+
+endmodule
+
+bind hdfe_apb_regs hdfe_regs_check #(
+    .NUM_ANT(NUM_ANT)
+) u_regs_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_apb_psel(s_apb_psel),
+    .s_apb_penable(s_apb_penable),
+    .s_apb_pwrite(s_apb_pwrite),
+    .s_apb_pready(s_apb_pready),
+    .s_apb_pslverr(s_apb_pslverr),
+    .req_valid(req_valid),
+    .req_mode(req_mode),
+    .req_flip(req_flip),
+    .req_tag(req_tag),
+    .req_cancel(req_cancel),
+    .sw_busy(sw_busy),
+    .eng_owner(eng_owner),
+    .land_copy(land_copy),
+    .act_grp(act_grp),
+    .ev_reject(ev_reject),
+    .ev_landed(ev_landed),
+    .irq_status_reg(irq_status_reg),
+    .irq_enable_reg(irq_enable_reg),
+    .irq(irq)
+);

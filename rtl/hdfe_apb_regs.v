@@ -1,0 +1,462 @@
+`include "hdfe_defs.vh"
+
+module hdfe_apb_regs #(
+    parameter NUM_ANT   = 4,
+    parameter NUM_LUT   = 12,
+    parameter NUM_COEF  = 40,
+    parameter NUM_LANES = 64
+) (
+    input  wire                                                   clk,
+    input  wire                                                   rst_n,
+    input  wire [                           `HDFE_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire                                                   s_apb_psel,
+    input  wire                                                   s_apb_penable,
+    input  wire                                                   s_apb_pwrite,
+    input  wire [                           `HDFE_APB_DATA_W-1:0] s_apb_pwdata,
+    input  wire [                         `HDFE_APB_DATA_W/8-1:0] s_apb_pstrb,
+    input  wire [                                            2:0] s_apb_pprot,
+    output wire                                                   s_apb_pready,
+    output wire [                           `HDFE_APB_DATA_W-1:0] s_apb_prdata,
+    output wire                                                   s_apb_pslverr,
+    input  wire [                               `HDFE_TIME_W-1:0] time_count,
+    output wire [                                    NUM_ANT-1:0] soft_path_rst,
+    output wire                                                   soft_engine_rst,
+    output wire [                        NUM_ANT*`HDFE_GRP_W-1:0] act_grp,
+    output wire [                                    NUM_ANT-1:0] req_valid,
+    output wire [                       NUM_ANT*`HDFE_MODE_W-1:0] req_mode,
+    output wire [                                    NUM_ANT-1:0] req_flip,
+    output wire [                       NUM_ANT*`HDFE_TIME_W-1:0] req_tag,
+    output wire [                                    NUM_ANT-1:0] req_cancel,
+    input  wire [                                    NUM_ANT-1:0] sw_busy,
+    input  wire [                                    NUM_ANT-1:0] eng_owner,
+    input  wire [                                    NUM_ANT-1:0] land_copy,
+    input  wire [                   NUM_ANT*`HDFE_APB_DATA_W-1:0] commit_status,
+    input  wire [                                 NUM_ANT*32-1:0] epoch,
+    input  wire [                                    NUM_ANT-1:0] ev_reject,
+    input  wire [                                    NUM_ANT-1:0] ev_flipref,
+    input  wire [                                    NUM_ANT-1:0] ev_landed,
+    output wire [                                    NUM_ANT-1:0] adapt_en,
+    output wire [                   NUM_ANT*`HDFE_APB_DATA_W-1:0] obs_ant_ctrl,
+    input  wire [NUM_ANT*`HDFE_ANT_COUNTERS*`HDFE_APB_DATA_W-1:0] counters,
+    output wire [                           `HDFE_APB_DATA_W-1:0] obs_ctrl,
+    output wire                                                   obs_single,
+    output wire [                                           15:0] obs_settle,
+    output wire [                                            5:0] tdd_slots,
+    output wire [                               `HDFE_TIME_W-1:0] tdd_t0,
+    output wire [      `HDFE_DL_SLOTS*`HDFE_SYMBOLS_PER_SLOT-1:0] dl_pattern,
+    input  wire [                           `HDFE_APB_DATA_W-1:0] obs_status,
+    input  wire [                           `HDFE_APB_DATA_W-1:0] cap_tag,
+    input  wire [                               `HDFE_TIME_W-1:0] cap_time,
+    input  wire [                             `HDFE_REASON_W-1:0] cap_reason,
+    input  wire [                           `HDFE_APB_DATA_W-1:0] cap_done_count,
+    input  wire [                           `HDFE_APB_DATA_W-1:0] cap_discard_count,
+    input  wire                                                   ev_cap_done,
+    input  wire                                                   ev_cap_discard,
+    output wire                                                   irq
+);
+
+  localparam DATA_W = `HDFE_APB_DATA_W;
+  localparam GRP_USED = `HDFE_GRP_MAPPED;
+  localparam GRP_USED_W = GRP_USED * DATA_W;
+  localparam ANT_SLOTS = 4;
+  localparam ANT_SHIFT = 10;
+  localparam SLOT_W = `HDFE_SYMBOLS_PER_SLOT;
+  localparam COUNTER_LAST = `HDFE_ANT_STALL_CNT + 4 * (`HDFE_ANT_COUNTERS - 1);
+  localparam [`HDFE_APB_ADDR_W-1:0] ANT_BASE = `HDFE_REG_ANT_BASE;
+  localparam [ANT_SHIFT-1:0] SHADOW_OFF = `HDFE_ANT_SHADOW;
+  localparam [ANT_SHIFT-1:0] ACTIVE_OFF = `HDFE_ANT_ACTIVE;
+
+  // the small build has no LUTs 8 to 11, so DPD_DELAY2 is not stored
+  localparam HAS_DELAY2 = NUM_LUT > 8;
+  localparam [DATA_W-1:0] DEF_DELAY2 = HAS_DELAY2 ? `HDFE_DEF_DPD_DELAY : {DATA_W{1'b0}};
+  localparam [GRP_USED_W-1:0] GRP_RESET = {
+    `HDFE_DEF_OUT_RAMP,
+    `HDFE_DEF_OUT_CTRL,
+    `HDFE_DEF_TRIM,
+    DEF_DELAY2,
+    `HDFE_DEF_DPD_DELAY,
+    `HDFE_DEF_DPD_DELAY,
+    `HDFE_DEF_DPD_CTRL,
+    `HDFE_DEF_CLIP_CEIL,
+    `HDFE_DEF_CFR_CTRL,
+    `HDFE_DEF_CFR_THRESH,
+    `HDFE_DEF_CFR_CTRL,
+    `HDFE_DEF_CFR_THRESH
+  };
+
+  // implemented bits
+  localparam [DATA_W-1:0] ANT_BITS = (1 << NUM_ANT) - 1;
+  localparam [DATA_W-1:0] SOFT_RESET_MASK = ANT_BITS | (1 << `HDFE_SOFT_ENGINE_BIT);
+  localparam [DATA_W-1:0] IRQ_MASK = (ANT_BITS << `HDFE_IRQ_REJECT_LSB) |
+      (ANT_BITS << `HDFE_IRQ_REFUSE_LSB) | (ANT_BITS << `HDFE_IRQ_FLIPREF_LSB) |
+      (ANT_BITS << `HDFE_IRQ_LANDED_LSB) | (1 << `HDFE_IRQ_CAP_DONE) |
+      (1 << `HDFE_IRQ_CAP_DISCARD);
+  localparam [DATA_W-1:0] OBS_CTRL_MASK = (1 << `HDFE_OBS_CONT_BIT) | (1 << `HDFE_OBS_HOLD_BIT);
+  localparam [DATA_W-1:0] OBS_ANT_MASK = (1 << `HDFE_OBS_EN_BIT) |
+      (((1 << `HDFE_OBS_DELAY_W) - 1) << `HDFE_OBS_DELAY_LSB);
+  localparam [DATA_W-1:0] BUILD_VALUE = NUM_ANT | (NUM_LUT << 8) | (NUM_COEF << 16) |
+      (NUM_LANES << 24);
+
+  integer slot_write;
+  integer slot_read;
+
+  // bus decode
+  wire apb_access = s_apb_psel & s_apb_penable;
+  wire apb_write = apb_access & s_apb_pwrite;
+  wire apb_read = apb_access & ~s_apb_pwrite;
+  wire [`HDFE_APB_ADDR_W-1:0] addr = {s_apb_paddr[`HDFE_APB_ADDR_W-1:2], 2'b00};
+  wire wr_bytes = |s_apb_pstrb;
+  wire wr_en = apb_write & wr_bytes;
+  wire [DATA_W-1:0] wr_mask = {
+    {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
+  };
+  wire [DATA_W-1:0] wr_data = s_apb_pwdata & wr_mask;
+
+  wire ant_space = addr[`HDFE_APB_ADDR_W-1:ANT_SHIFT+2] == ANT_BASE[`HDFE_APB_ADDR_W-1:ANT_SHIFT+2];
+  wire [1:0] ant_sel = addr[ANT_SHIFT+1:ANT_SHIFT];
+  wire [ANT_SHIFT-1:0] ant_off = addr[ANT_SHIFT-1:0];
+  wire                    dl_space = (addr >= `HDFE_REG_DL_PATTERN) &
+                                     (addr < `HDFE_REG_DL_PATTERN + 4 * `HDFE_DL_SLOTS);
+  wire [5:0] dl_index = addr[7:2];
+
+  function automatic [DATA_W-1:0] merge;
+    input [DATA_W-1:0] old;
+    input [DATA_W-1:0] data;
+    input [DATA_W-1:0] mask;
+    input [DATA_W-1:0] keep;
+    merge = ((old & ~mask) | (data & mask)) & keep;
+  endfunction
+
+  // per-antenna blocks
+  wire [ANT_SLOTS*DATA_W-1:0] ant_rdata;
+  wire [       ANT_SLOTS-1:0] ant_mapped;
+  wire [       ANT_SLOTS-1:0] ant_wr_error;
+  wire [         NUM_ANT-1:0] ant_refused;
+  wire [         NUM_ANT-1:0] ant_flip_refused;
+
+  genvar a;
+  generate
+    for (a = 0; a < ANT_SLOTS; a = a + 1) begin : g_ant
+      if (a < NUM_ANT) begin : g_on
+        reg [GRP_USED_W-1:0] shadow_reg;
+        reg [GRP_USED_W-1:0] shadow_next;
+        reg [GRP_USED_W-1:0] active_reg;
+        reg [`HDFE_TIME_W-1:0] tag_reg;
+        reg adapt_reg;
+        reg [DATA_W-1:0] obs_ant_reg;
+        reg [DATA_W-1:0] rdata;
+        reg mapped;
+        reg read_only;
+        integer write_word;
+        integer read_word;
+
+        wire sel = ant_space & (ant_sel == a);
+        wire ant_write = wr_en & sel;
+        wire [3:0] word = ant_off[5:2];
+        wire in_shadow = (ant_off[ANT_SHIFT-1:6] == SHADOW_OFF[ANT_SHIFT-1:6]) & (word < GRP_USED);
+        wire in_active = (ant_off[ANT_SHIFT-1:6] == ACTIVE_OFF[ANT_SHIFT-1:6]) & (word < GRP_USED);
+        wire in_counter = (ant_off >= `HDFE_ANT_STALL_CNT) & (ant_off <= COUNTER_LAST);
+        wire [2:0] counter_index = ant_off[4:2];
+        wire [DATA_W-1:0] status = commit_status[a*DATA_W+:DATA_W];
+        wire busy = sw_busy[a];
+
+        // commit control write
+        wire ctrl_write = ant_write & (ant_off == `HDFE_ANT_COMMIT_CTRL);
+        wire ctrl_request = wr_data[`HDFE_CC_REQUEST_BIT];
+        wire ctrl_cancel = wr_data[`HDFE_CC_CANCEL_BIT];
+        wire [`HDFE_MODE_W-1:0] ctrl_mode = wr_data[`HDFE_CC_MODE_LSB+:`HDFE_MODE_W];
+        wire ctrl_flip = wr_data[`HDFE_CC_FLIP_BIT];
+        wire ctrl_bad = ctrl_request & (ctrl_cancel | (&ctrl_mode) | busy);
+        wire ctrl_flip_bad = ctrl_request & ctrl_flip & eng_owner[a];
+        wire tag_write = ant_write & ((ant_off == `HDFE_ANT_TAG_LO) | (ant_off == `HDFE_ANT_TAG_HI));
+        wire shadow_write = ant_write & in_shadow;
+
+        assign req_valid[a] = ctrl_write & ctrl_request & ~ctrl_bad & ~ctrl_flip_bad;
+        assign req_cancel[a] = ctrl_write & ctrl_cancel & ~ctrl_request;
+        assign req_mode[a*`HDFE_MODE_W+:`HDFE_MODE_W] = ctrl_mode;
+        assign req_flip[a] = ctrl_flip;
+        assign req_tag[a*`HDFE_TIME_W+:`HDFE_TIME_W] = tag_reg;
+        assign ant_refused[a] = ctrl_write & ctrl_bad;
+        assign ant_flip_refused[a] = ctrl_write & ctrl_flip_bad;
+        assign ant_wr_error[a] = (ctrl_write & (ctrl_bad | ctrl_flip_bad)) |
+                                 ((tag_write | shadow_write) & busy) | (ant_write & read_only);
+
+        // shadow write, one word
+        always @* begin
+          shadow_next = shadow_reg;
+          for (write_word = 0; write_word < GRP_USED; write_word = write_word + 1) begin
+            if ((word == write_word[3:0]) && (HAS_DELAY2 || (write_word != `HDFE_GRP_DPD_DELAY2))) begin
+              shadow_next[write_word*DATA_W+:DATA_W] = merge(shadow_reg[write_word*DATA_W+:DATA_W],
+                                                             s_apb_pwdata, wr_mask, {DATA_W{1'b1}});
+            end
+          end
+        end
+
+        always @(posedge clk) begin
+          if (~rst_n) begin
+            shadow_reg <= GRP_RESET;
+            active_reg <= GRP_RESET;
+            tag_reg <= {`HDFE_TIME_W{1'b0}};
+            adapt_reg <= 1'b0;
+            obs_ant_reg <= {DATA_W{1'b0}};
+          end else begin
+            if (shadow_write & ~busy) shadow_reg <= shadow_next;
+            if (land_copy[a]) active_reg <= shadow_reg;
+            if (tag_write & ~busy) begin
+              if (ant_off == `HDFE_ANT_TAG_LO)
+                tag_reg[DATA_W-1:0] <= merge(
+                    tag_reg[DATA_W-1:0], s_apb_pwdata, wr_mask, {DATA_W{1'b1}}
+                );
+              else
+                tag_reg[`HDFE_TIME_W-1:DATA_W] <= merge(
+                    tag_reg[`HDFE_TIME_W-1:DATA_W], s_apb_pwdata, wr_mask, {DATA_W{1'b1}}
+                );
+            end
+            if (ant_write & (ant_off == `HDFE_ANT_ADAPT_CTRL) & s_apb_pstrb[0])
+              adapt_reg <= s_apb_pwdata[0];
+            if (ant_write & (ant_off == `HDFE_ANT_OBS_CTRL))
+              obs_ant_reg <= merge(obs_ant_reg, s_apb_pwdata, wr_mask, OBS_ANT_MASK);
+          end
+        end
+
+        // read mux
+        always @* begin
+          rdata = {DATA_W{1'b0}};
+          mapped = 1'b1;
+          read_only = 1'b0;
+          if (in_shadow) begin
+            for (read_word = 0; read_word < GRP_USED; read_word = read_word + 1)
+            if (word == read_word[3:0]) rdata = shadow_reg[read_word*DATA_W+:DATA_W];
+          end else if (in_active) begin
+            read_only = 1'b1;
+            for (read_word = 0; read_word < GRP_USED; read_word = read_word + 1)
+            if (word == read_word[3:0]) rdata = active_reg[read_word*DATA_W+:DATA_W];
+          end else if (in_counter) begin
+            read_only = 1'b1;
+            for (read_word = 0; read_word < `HDFE_ANT_COUNTERS; read_word = read_word + 1)
+            if (counter_index == read_word[2:0])
+              rdata = counters[(a*`HDFE_ANT_COUNTERS+read_word)*DATA_W+:DATA_W];
+          end else begin
+            case (ant_off)
+              `HDFE_ANT_COMMIT_CTRL: begin
+                rdata[`HDFE_CC_MODE_LSB+:`HDFE_MODE_W] = status[`HDFE_CS_MODE_LSB+:`HDFE_MODE_W];
+                rdata[`HDFE_CC_FLIP_BIT] = status[`HDFE_CS_PENDING_BIT] &
+                                           status[`HDFE_CS_FLIPPEND_BIT];
+              end
+              `HDFE_ANT_TAG_LO: rdata = tag_reg[DATA_W-1:0];
+              `HDFE_ANT_TAG_HI: rdata = tag_reg[`HDFE_TIME_W-1:DATA_W];
+              `HDFE_ANT_COMMIT_STAT: begin
+                rdata = status;
+                read_only = 1'b1;
+              end
+              `HDFE_ANT_EPOCH: begin
+                rdata = epoch[a*32+:32];
+                read_only = 1'b1;
+              end
+              `HDFE_ANT_ADAPT_CTRL: rdata[0] = adapt_reg;
+              `HDFE_ANT_OBS_CTRL: rdata = obs_ant_reg;
+              default: mapped = 1'b0;
+            endcase
+          end
+        end
+
+        assign ant_rdata[a*DATA_W+:DATA_W] = rdata;
+        assign ant_mapped[a] = mapped;
+        assign act_grp[a*`HDFE_GRP_W+:`HDFE_GRP_W] = {
+          {(`HDFE_GRP_W - GRP_USED_W) {1'b0}}, active_reg
+        };
+        assign adapt_en[a] = adapt_reg;
+        assign obs_ant_ctrl[a*DATA_W+:DATA_W] = obs_ant_reg;
+      end else begin : g_off
+        assign ant_rdata[a*DATA_W+:DATA_W] = {DATA_W{1'b0}};
+        assign ant_mapped[a] = 1'b0;
+        assign ant_wr_error[a] = 1'b0;
+      end
+    end
+  endgenerate
+
+  // global and observation registers
+  reg [DATA_W-1:0] soft_reset_reg;
+  reg [DATA_W-1:0] time_hi_reg;
+  reg [DATA_W-1:0] irq_status_reg;
+  reg [DATA_W-1:0] irq_status_next;
+  reg [DATA_W-1:0] irq_enable_reg;
+  reg [DATA_W-1:0] irq_enable_next;
+  reg irq_reg;
+  reg [DATA_W-1:0] obs_ctrl_reg;
+  reg obs_single_reg;
+  reg [15:0] obs_settle_reg;
+  reg [5:0] tdd_slots_reg;
+  reg [`HDFE_TIME_W-1:0] tdd_t0_reg;
+  reg [`HDFE_DL_SLOTS*SLOT_W-1:0] dl_pattern_reg;
+  reg [DATA_W-1:0] global_rdata;
+  reg global_mapped;
+  reg global_read_only;
+  reg [DATA_W-1:0] dl_word;
+
+  wire global_wr = wr_en & ~ant_space;
+  wire time_lo_read = apb_read & (addr == `HDFE_REG_TIME_LO);
+  wire irq_status_write = global_wr & (addr == `HDFE_REG_IRQ_STATUS);
+  wire irq_enable_write = global_wr & (addr == `HDFE_REG_IRQ_ENABLE);
+  wire obs_ctrl_write = global_wr & (addr == `HDFE_REG_OBS_CTRL);
+  wire [DATA_W-1:0] settle_merged = merge(
+      {16'd0, obs_settle_reg}, s_apb_pwdata, wr_mask, 32'h0000_ffff
+  );
+  wire [DATA_W-1:0] slots_merged = merge(
+      {26'd0, tdd_slots_reg}, s_apb_pwdata, wr_mask, 32'h0000_003f
+  );
+  wire [DATA_W-1:0] dl_merged = merge(dl_word, s_apb_pwdata, wr_mask, (1 << SLOT_W) - 1);
+
+  // interrupt events
+  wire [DATA_W-1:0] irq_events = (({{(DATA_W - NUM_ANT) {1'b0}}, ev_reject}) << `HDFE_IRQ_REJECT_LSB) |
+      (({{(DATA_W - NUM_ANT) {1'b0}}, ant_refused}) << `HDFE_IRQ_REFUSE_LSB) |
+      (({{(DATA_W - NUM_ANT) {1'b0}}, ev_flipref | ant_flip_refused}) << `HDFE_IRQ_FLIPREF_LSB) |
+      (({{(DATA_W - NUM_ANT) {1'b0}}, ev_landed}) << `HDFE_IRQ_LANDED_LSB) |
+      ({{(DATA_W - 1) {1'b0}}, ev_cap_done} << `HDFE_IRQ_CAP_DONE) |
+      ({{(DATA_W - 1) {1'b0}}, ev_cap_discard} << `HDFE_IRQ_CAP_DISCARD);
+
+  always @* begin
+    irq_status_next = irq_status_reg;
+    if (irq_status_write) irq_status_next = irq_status_reg & ~wr_data;
+    irq_status_next = (irq_status_next | irq_events) & IRQ_MASK;
+
+    irq_enable_next = irq_enable_reg;
+    if (irq_enable_write) irq_enable_next = merge(irq_enable_reg, s_apb_pwdata, wr_mask, IRQ_MASK);
+  end
+
+  always @(posedge clk) begin
+    if (~rst_n) begin
+      soft_reset_reg <= {DATA_W{1'b0}};
+      time_hi_reg <= {DATA_W{1'b0}};
+      irq_status_reg <= {DATA_W{1'b0}};
+      irq_enable_reg <= {DATA_W{1'b0}};
+      irq_reg <= 1'b0;
+      obs_ctrl_reg <= {DATA_W{1'b0}};
+      obs_single_reg <= 1'b0;
+      obs_settle_reg <= 16'd0;
+      tdd_slots_reg <= 6'd0;
+      tdd_t0_reg <= {`HDFE_TIME_W{1'b0}};
+      dl_pattern_reg <= {(`HDFE_DL_SLOTS * SLOT_W) {1'b0}};
+    end else begin
+      irq_status_reg <= irq_status_next;
+      irq_enable_reg <= irq_enable_next;
+      irq_reg <= |(irq_status_next & irq_enable_next);
+      obs_single_reg <= obs_ctrl_write & wr_data[`HDFE_OBS_SINGLE_BIT];
+      if (time_lo_read) time_hi_reg <= time_count[`HDFE_TIME_W-1:DATA_W];
+      if (obs_ctrl_write) obs_ctrl_reg <= merge(obs_ctrl_reg, s_apb_pwdata, wr_mask, OBS_CTRL_MASK);
+      if (global_wr) begin
+        case (addr)
+          `HDFE_REG_SOFT_RESET:
+          soft_reset_reg <= merge(soft_reset_reg, s_apb_pwdata, wr_mask, SOFT_RESET_MASK);
+          `HDFE_REG_OBS_SETTLE: obs_settle_reg <= settle_merged[15:0];
+          `HDFE_REG_TDD_CTRL: tdd_slots_reg <= slots_merged[5:0];
+          `HDFE_REG_TDD_T0_LO:
+          tdd_t0_reg[DATA_W-1:0] <= merge(
+              tdd_t0_reg[DATA_W-1:0], s_apb_pwdata, wr_mask, {DATA_W{1'b1}}
+          );
+          `HDFE_REG_TDD_T0_HI:
+          tdd_t0_reg[`HDFE_TIME_W-1:DATA_W] <= merge(
+              tdd_t0_reg[`HDFE_TIME_W-1:DATA_W], s_apb_pwdata, wr_mask, {DATA_W{1'b1}}
+          );
+          default: ;
+        endcase
+        for (slot_write = 0; slot_write < `HDFE_DL_SLOTS; slot_write = slot_write + 1)
+        if (dl_space && (dl_index == slot_write[5:0]))
+          dl_pattern_reg[slot_write*SLOT_W+:SLOT_W] <= dl_merged[SLOT_W-1:0];
+      end
+    end
+  end
+
+  // global read mux
+  always @* begin
+    dl_word = {DATA_W{1'b0}};
+    for (slot_read = 0; slot_read < `HDFE_DL_SLOTS; slot_read = slot_read + 1)
+    if (dl_index == slot_read[5:0]) dl_word[SLOT_W-1:0] = dl_pattern_reg[slot_read*SLOT_W+:SLOT_W];
+
+    global_rdata = {DATA_W{1'b0}};
+    global_mapped = 1'b1;
+    global_read_only = 1'b1;
+    if (dl_space) begin
+      global_read_only = 1'b0;
+      global_rdata = dl_word;
+    end else begin
+      case (addr)
+        `HDFE_REG_ID: global_rdata = `HDFE_ID_VALUE;
+        `HDFE_REG_BUILD: global_rdata = BUILD_VALUE;
+        `HDFE_REG_SOFT_RESET: begin
+          global_rdata = soft_reset_reg;
+          global_read_only = 1'b0;
+        end
+        `HDFE_REG_TIME_LO: global_rdata = time_count[DATA_W-1:0];
+        `HDFE_REG_TIME_HI: global_rdata = time_hi_reg;
+        `HDFE_REG_IRQ_STATUS: begin
+          global_rdata = irq_status_reg;
+          global_read_only = 1'b0;
+        end
+        `HDFE_REG_IRQ_ENABLE: begin
+          global_rdata = irq_enable_reg;
+          global_read_only = 1'b0;
+        end
+        `HDFE_REG_IRQ_PENDING: global_rdata = irq_status_reg & irq_enable_reg;
+        `HDFE_REG_OBS_CTRL: begin
+          global_rdata = obs_ctrl_reg;
+          global_read_only = 1'b0;
+        end
+        `HDFE_REG_OBS_SETTLE: begin
+          global_rdata[15:0] = obs_settle_reg;
+          global_read_only   = 1'b0;
+        end
+        `HDFE_REG_OBS_STATUS: global_rdata = obs_status;
+        `HDFE_REG_CAP_TAG: global_rdata = cap_tag;
+        `HDFE_REG_CAP_TIME_LO: global_rdata = cap_time[DATA_W-1:0];
+        `HDFE_REG_CAP_TIME_HI: global_rdata = cap_time[`HDFE_TIME_W-1:DATA_W];
+        `HDFE_REG_CAP_REASON: global_rdata[`HDFE_REASON_W-1:0] = cap_reason;
+        `HDFE_REG_CAP_DONE: global_rdata = cap_done_count;
+        `HDFE_REG_CAP_DISCARD: global_rdata = cap_discard_count;
+        `HDFE_REG_TDD_CTRL: begin
+          global_rdata[5:0] = tdd_slots_reg;
+          global_read_only  = 1'b0;
+        end
+        `HDFE_REG_TDD_T0_LO: begin
+          global_rdata = tdd_t0_reg[DATA_W-1:0];
+          global_read_only = 1'b0;
+        end
+        `HDFE_REG_TDD_T0_HI: begin
+          global_rdata = tdd_t0_reg[`HDFE_TIME_W-1:DATA_W];
+          global_read_only = 1'b0;
+        end
+        default: global_mapped = 1'b0;
+      endcase
+    end
+  end
+
+  // pprot is ignored, and the narrow registers drop the upper merge bits
+  wire unused_bits = &{
+    1'b0,
+    s_apb_pprot,
+    s_apb_paddr[1:0],
+    settle_merged[DATA_W-1:16],
+    slots_merged[DATA_W-1:6],
+    dl_merged[DATA_W-1:SLOT_W]
+  };
+
+  // response
+  wire [DATA_W-1:0] sel_ant_rdata = ant_rdata[ant_sel*DATA_W+:DATA_W];
+  wire sel_mapped = ant_space ? ant_mapped[ant_sel] : global_mapped;
+  wire sel_wr_error = ant_space ? ant_wr_error[ant_sel] : global_read_only;
+
+  assign s_apb_pready = 1'b1;
+  assign s_apb_prdata = apb_read ? (ant_space ? sel_ant_rdata : global_rdata) : {DATA_W{1'b0}};
+  assign s_apb_pslverr = apb_access & (~sel_mapped | (wr_en & sel_wr_error));
+
+  assign soft_path_rst = soft_reset_reg[NUM_ANT-1:0];
+  assign soft_engine_rst = soft_reset_reg[`HDFE_SOFT_ENGINE_BIT];
+  assign irq = irq_reg;
+  assign obs_ctrl = obs_ctrl_reg;
+  assign obs_single = obs_single_reg;
+  assign obs_settle = obs_settle_reg;
+  assign tdd_slots = tdd_slots_reg;
+  assign tdd_t0 = tdd_t0_reg;
+  assign dl_pattern = dl_pattern_reg;
+
+endmodule
