@@ -224,6 +224,7 @@ module hdfe_apb_regs #(
           rdata = {DATA_W{1'b0}};
           mapped = 1'b1;
           read_only = 1'b0;
+          read_word = 0;
           if (in_shadow) begin
             for (read_word = 0; read_word < GRP_USED; read_word = read_word + 1)
             if (word == read_word[3:0]) rdata = shadow_reg[read_word*DATA_W+:DATA_W];
