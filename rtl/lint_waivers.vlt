@@ -1,0 +1,4 @@
+`verilator_config
+
+// settings words carry fields for every stage, and each stage reads only its own
+lint_off -rule UNUSEDSIGNAL -file "*/hdfe_*.v" -match "*act_grp*"
