@@ -598,6 +598,15 @@ SLVERR and writes nothing. A beat whose strobe covers whole words writes
 those words only. A write burst answers with the worst response of its
 beats (DECERR over SLVERR over OKAY).
 
+The response of a beat is decided in this order: a bad ``size`` or
+``burst`` gives SLVERR, an unmapped address gives DECERR, a partial word
+strobe gives SLVERR, and otherwise the memory answers. A write beat with
+every strobe low reaches the memory, writes nothing and takes the
+memory's answer. The beat count of a write burst comes from ``awlen``,
+and ``wlast`` is not checked. The low four address bits are ignored, and
+read data of a beat that answers with an error is undefined. The window
+sustains one beat a clock on each channel.
+
 Ownership decides the remaining responses:
 
 .. list-table::
