@@ -670,6 +670,18 @@ with ``OUT_CTRL`` mute clear starts the unmute ramp. The register file is
 never reset by a soft reset, and an APB access in the first cycle after
 any reset ends completes normally.
 
+No software commit or engine flip lands while the forced token is in
+flight, from the cycle after the forced sample is accepted up to and
+including the cycle in which it leaves the output stage. A landing in that
+window would change the active group or bank before the forced token has
+reloaded the later stages. A tag that comes due in the window is rejected
+and sets the reject bit, as a tag in the past does. A symbol or sample
+commit stays pending and lands on the first eligible sample accepted after
+the window. An engine flip that meets an accepted sample in the window is
+refused and sets the flip-refused bit. A commit or engine flip can still
+land on the forced sample itself, and the forced token does not cause a
+request or a shadow write to be refused.
+
 Where requests meet
 -------------------
 
@@ -688,6 +700,11 @@ Where requests meet
      - the commit is dropped, the active group keeps what had landed
    * - shadow write in the cycle a commit is requested
      - the APB is one port, so the two writes are ordered by the bus
+   * - commit or engine flip due while the forced token of a path reset
+       is in flight
+     - a tag is rejected, a symbol or sample commit waits for the first
+       eligible sample after the forced token has left, an engine flip is
+       refused
    * - bus write to a LUT bank in the cycle a flip lands
      - refused (SLVERR)
    * - event and W1C of the same ``IRQ_STATUS`` bit in one cycle

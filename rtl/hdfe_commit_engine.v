@@ -50,8 +50,6 @@ module hdfe_commit_engine (
   reg sw_flight_next;
   reg sw_flight_flip_reg;
   reg sw_flight_flip_next;
-  reg sw_flight_forced_reg;
-  reg sw_flight_forced_next;
   reg [`HDFE_TIME_W-1:0] tag_reg;
   reg tag_new_reg;
 
@@ -70,8 +68,6 @@ module hdfe_commit_engine (
   reg eng_bank_reg;
   reg eng_flight_reg;
   reg eng_flight_next;
-  reg eng_flight_forced_reg;
-  reg eng_flight_forced_next;
 
   // shared state
   reg owner_reg;
@@ -109,12 +105,20 @@ module hdfe_commit_engine (
   // in the landing cycle can still win over the landing.
   wire time_jump = time_count != time_expected_reg;
   wire tag_armed = sw_pending_reg & (sw_mode_reg == `HDFE_MODE_TAG);
-  wire reject = tag_armed & ~path_fall & (time_jump | (tag_new_reg & ~lead_ok));
-  wire                    sw_due = sw_pending_reg & path_rst_n &
+  wire tag_reached = ~tag_new_reg & reach_reg & ~time_jump;
+
+  // Nothing lands while the forced token of a path reset is in flight. A
+  // later commit would change the active group before the forced token has
+  // reloaded the later stages. A tag that comes due then is rejected, and
+  // symbol and sample commits wait for the forced token to leave.
+  wire hold_landing = force_flight_reg;
+  wire                    reject = tag_armed & ~path_fall &
+                                   (time_jump | (tag_new_reg & ~lead_ok) |
+                                    (tag_reached & hold_landing));
+  wire                    sw_due = sw_pending_reg & path_rst_n & ~hold_landing &
                                    ((sw_mode_reg == `HDFE_MODE_SAMPLE) |
                                     ((sw_mode_reg == `HDFE_MODE_SYMBOL) & accept_sos) |
-                                    ((sw_mode_reg == `HDFE_MODE_TAG) & ~tag_new_reg & reach_reg &
-                                     ~time_jump));
+                                    ((sw_mode_reg == `HDFE_MODE_TAG) & tag_reached));
   wire sw_land = accept & sw_due;
   wire sw_drop = req_cancel & sw_pending_reg & ~sw_land & ~reject;
 
@@ -122,19 +126,19 @@ module hdfe_commit_engine (
   wire release_owner = owner_reg & ~adapt_en_req & ~eng_flight_reg;
   wire eng_match = (eng_epoch_reg == epoch_reg) & (eng_bank_reg == act_bank_reg);
   wire eng_try = accept & path_rst_n & eng_pending_reg & ~release_owner;
-  wire eng_land = eng_try & eng_match & ~sw_land;
+  wire eng_land = eng_try & eng_match & ~sw_land & ~hold_landing;
   wire eng_take = eng_flip_req & owner_reg & ~release_owner & ~eng_pending_reg & ~eng_flight_reg;
   wire                    eng_refuse = (eng_try & ~eng_land) |
                                        (eng_pending_reg & (release_owner | path_fall)) |
                                        (eng_flip_req & ~eng_take);
 
   // exits
-  // The first marked sample after a path reset is the forced token. Its exit
-  // ends a flight only when a landing shared that sample.
+  // The forced sample carries both marks. Because nothing else lands while it
+  // is in flight, its flip bit ends an engine flight only when that flip
+  // landed on the forced sample itself.
   wire exit_any = exit_tok | exit_flip;
-  wire exit_forced = exit_any & force_flight_reg;
-  wire sw_exit = exit_forced ? sw_flight_forced_reg : exit_tok;
-  wire eng_exit = exit_forced ? eng_flight_forced_reg : (exit_flip & ~exit_tok);
+  wire sw_exit = exit_tok;
+  wire eng_exit = exit_flip & (~exit_tok | force_flight_reg);
   wire on_forced = accept & force_pending_reg;
 
   wire                    grab_owner = ~owner_reg & adapt_en_req & eng_idle & ~sw_flip_busy_int &
@@ -147,7 +151,6 @@ module hdfe_commit_engine (
     sw_flip_next = sw_flip_reg;
     sw_flight_next = sw_flight_reg;
     sw_flight_flip_next = sw_flight_flip_reg;
-    sw_flight_forced_next = sw_flight_forced_reg;
 
     if (sw_exit) sw_flight_next = 1'b0;
 
@@ -156,7 +159,6 @@ module hdfe_commit_engine (
     if (sw_land) begin
       sw_flight_next = 1'b1;
       sw_flight_flip_next = sw_flip_reg;
-      sw_flight_forced_next = on_forced;
     end
 
     if (path_fall) begin
@@ -174,17 +176,13 @@ module hdfe_commit_engine (
   // engine slot next state
   always @* begin
     eng_pending_next = eng_pending_reg;
-    eng_flight_next = eng_flight_reg;
-    eng_flight_forced_next = eng_flight_forced_reg;
+    eng_flight_next  = eng_flight_reg;
 
     if (eng_exit) eng_flight_next = 1'b0;
 
     if (eng_try | release_owner) eng_pending_next = 1'b0;
 
-    if (eng_land) begin
-      eng_flight_next = 1'b1;
-      eng_flight_forced_next = on_forced;
-    end
+    if (eng_land) eng_flight_next = 1'b1;
 
     if (path_fall) begin
       eng_pending_next = 1'b0;
@@ -216,11 +214,9 @@ module hdfe_commit_engine (
       sw_flip_reg <= 1'b0;
       sw_flight_reg <= 1'b0;
       sw_flight_flip_reg <= 1'b0;
-      sw_flight_forced_reg <= 1'b0;
       tag_new_reg <= 1'b0;
       eng_pending_reg <= 1'b0;
       eng_flight_reg <= 1'b0;
-      eng_flight_forced_reg <= 1'b0;
       owner_reg <= 1'b0;
       act_bank_reg <= 1'b0;
       epoch_reg <= {EPOCH_W{1'b0}};
@@ -233,11 +229,9 @@ module hdfe_commit_engine (
       sw_flip_reg <= sw_flip_next;
       sw_flight_reg <= sw_flight_next;
       sw_flight_flip_reg <= sw_flight_flip_next;
-      sw_flight_forced_reg <= sw_flight_forced_next;
       tag_new_reg <= sw_take & (req_mode == `HDFE_MODE_TAG);
       eng_pending_reg <= eng_pending_next;
       eng_flight_reg <= eng_flight_next;
-      eng_flight_forced_reg <= eng_flight_forced_next;
       owner_reg <= owner_next;
       act_bank_reg <= act_bank_reg ^ ((sw_land & sw_flip_reg) | eng_land);
       if (sw_land | eng_land | path_fall) epoch_reg <= epoch_reg + 1'b1;

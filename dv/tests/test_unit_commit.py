@@ -1,3 +1,4 @@
+import os
 import shutil
 import subprocess
 from pathlib import Path
@@ -5,7 +6,7 @@ from pathlib import Path
 import pytest
 
 ROOT = Path(__file__).resolve().parents[2]
-BUILD = ROOT / "build" / "regs" / "commit"
+BUILD = ROOT / os.environ.get("HDFE_COMMIT_BUILD", "build/regs/commit")
 BINARY = BUILD / "obj" / "Vtb_commit_engine"
 SEEDS = [1, 2, 3, 4, 5, 6, 7, 8]
 

@@ -37,6 +37,23 @@ module hdfe_commit_check (
   assign path_fall  = path_live_reg & ~path_rst_n;
   assign epoch_step = land_tok | eng_flip_done | path_fall;
 
+  // forced token tracker
+  // The first sample accepted after a reset is the forced one, and the first
+  // token to leave after it is its own because the path keeps order.
+  logic forced_wait_reg;
+  logic forced_flight_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !path_rst_n) begin
+      forced_wait_reg   <= 1'b1;
+      forced_flight_reg <= 1'b0;
+    end else begin
+      if (accept) forced_wait_reg <= 1'b0;
+      if (accept && forced_wait_reg) forced_flight_reg <= 1'b1;
+      else if (exit_tok) forced_flight_reg <= 1'b0;
+    end
+  end
+
   // landing
   land_needs_accept :
   assert property (@(posedge clk) disable iff (!rst_n) (land_tok | land_flip) |-> accept);
@@ -52,6 +69,10 @@ module hdfe_commit_check (
 
   nothing_after_reject :
   assert property (@(posedge clk) disable iff (!rst_n) ev_reject |=> !sw_pending_reg);
+
+  no_landing_behind_forced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      forced_flight_reg |-> !land_tok && !land_flip && !eng_flip_done);
 
   nothing_after_cancel :
   assert property (@(posedge clk) disable iff (!rst_n) sw_drop |-> !land_tok ##1 !sw_pending_reg);

@@ -116,6 +116,7 @@ module tb_commit_engine;
   typedef struct packed {
     bit tok;
     bit flip;
+    bit forced;
     bit sw;
     bit eng;
     int unsigned due;
@@ -123,6 +124,8 @@ module tb_commit_engine;
 
   sample_t            path_queue         [$];
   bit                 path_force_pending;
+  bit                 path_force_flight;
+  int unsigned        forced_exit_cycle;
   bit                 pop_now;
   sample_t            pop_entry;
   int unsigned        path_latency;
@@ -137,6 +140,7 @@ module tb_commit_engine;
   int unsigned        count_done;
   int unsigned        count_forced_exit;
   logic        [63:0] last_land_time;
+  int unsigned        last_land_cycle;
   int unsigned        total_landed;
   int unsigned        total_reject;
   int unsigned        total_eng_landed;
@@ -165,6 +169,7 @@ module tb_commit_engine;
   task automatic model_decide();
     bit step_ok;
     bit due;
+    bit tag_due;
     bit flip_busy;
     bit eng_ok;
 
@@ -173,22 +178,25 @@ module tb_commit_engine;
     flip_busy = (m_sw_pending && m_flip) || (m_sw_flight && m_flight_flip);
 
     // software slot
+    // While the forced token is in flight nothing lands, a tag that comes due
+    // is rejected and the other modes wait.
+    tag_due = !m_tag_fresh && step_ok && time_count >= m_tag;
     e_reject = m_sw_pending && m_mode == `HDFE_MODE_TAG && !e_fall &&
-        (!step_ok || (m_tag_fresh && !m_lead_ok));
+        (!step_ok || (m_tag_fresh && !m_lead_ok) || (tag_due && path_force_flight));
     case (m_mode)
-      `HDFE_MODE_TAG: due = !m_tag_fresh && step_ok && time_count >= m_tag;
+      `HDFE_MODE_TAG: due = tag_due;
       `HDFE_MODE_SYMBOL: due = accept_sos;
       `HDFE_MODE_SAMPLE: due = 1'b1;
       default: due = 1'b0;
     endcase
-    e_sw_land = accept && path_rst_n && m_sw_pending && due && !e_reject;
+    e_sw_land = accept && path_rst_n && m_sw_pending && due && !e_reject && !path_force_flight;
     e_drop = req_cancel && m_sw_pending && !e_sw_land && !e_reject;
     e_take = req_valid && !m_sw_pending && !m_sw_flight && req_mode != 2'd3 && !(req_flip && m_owner);
 
     // engine slot
     e_release = m_owner && !adapt_en_req && !m_eng_flight;
     e_eng_try = accept && path_rst_n && m_eng_pending && !e_release;
-    eng_ok = m_eng_epoch == m_epoch && m_eng_bank == m_bank && !e_sw_land;
+    eng_ok = m_eng_epoch == m_epoch && m_eng_bank == m_bank && !e_sw_land && !path_force_flight;
     e_eng_land = e_eng_try && eng_ok;
     e_eng_take = eng_flip_req && m_owner && !e_release && !m_eng_pending && !m_eng_flight;
     e_eng_refuse = (e_eng_try && !eng_ok) || (m_eng_pending && (e_release || e_fall)) ||
@@ -279,14 +287,21 @@ module tb_commit_engine;
     sample_t entry;
     if (pop_now) begin
       void'(path_queue.pop_front());
-      if (!pop_entry.sw && !pop_entry.eng && pop_entry.tok) count_forced_exit++;
+      if (pop_entry.forced) begin
+        path_force_flight = 0;
+        forced_exit_cycle = cycle;
+        if (!pop_entry.sw && !pop_entry.eng) count_forced_exit++;
+      end
     end
     if (!rst_n || !path_rst_n) begin
       path_queue.delete();
       path_force_pending = 1;
+      path_force_flight  = 0;
     end else if (accept) begin
       entry.tok = e_sw_land || path_force_pending;
       entry.flip = (e_sw_land && m_flip) || e_eng_land || path_force_pending;
+      entry.forced = path_force_pending;
+      if (path_force_pending) path_force_flight = 1;
       entry.sw = e_sw_land;
       entry.eng = e_eng_land;
       entry.due = cycle + path_latency;
@@ -361,7 +376,8 @@ module tb_commit_engine;
       compare();
       if (ev_landed) begin
         count_landed++;
-        last_land_time = time_count;
+        last_land_time  = time_count;
+        last_land_cycle = cycle;
       end
       if (ev_reject) count_reject++;
       if (ev_flipref) count_flipref++;
@@ -400,6 +416,7 @@ module tb_commit_engine;
     count_done = 0;
     count_forced_exit = 0;
     last_land_time = '1;
+    last_land_cycle = 0;
   endtask
 
   task automatic hw_reset();
@@ -678,6 +695,7 @@ module tb_commit_engine;
 
   task automatic case_path_reset();
     int phase;
+    int guard;
     logic [31:0] epoch_start;
     for (phase = 0; phase < 9; phase++) begin
       hw_reset();
@@ -743,6 +761,13 @@ module tb_commit_engine;
       tick();
       run(3, 1);
       expect_true($sformatf("phase %0d commit after release", phase), sw_busy);
+      guard = 0;
+      while (m_sw_pending && guard < 200) begin
+        run(1, 1);
+        guard++;
+      end
+      expect_true($sformatf("phase %0d commit lands behind the forced token", phase),
+                  !commit_status[`HDFE_CS_PENDING_BIT] && !path_force_flight);
       drain();
       expect_true($sformatf("phase %0d drained", phase), !sw_busy);
     end
@@ -759,6 +784,139 @@ module tb_commit_engine;
     expect_true("landing on the forced sample", count_landed == 1);
     drain();
     expect_true("forced landing exits", !sw_busy);
+  endtask
+
+  // path reset and release, leaving the forced sample accepted and in flight
+  task automatic forced_start(input bit engine);
+    hw_reset();
+    if (engine) take_ownership();
+    path_rst_n = 0;
+    run(3, 0);
+    path_rst_n = 1;
+    run(1, 1);
+    clear_counts();
+  endtask
+
+  task automatic run_out_forced(input bit acc, input bit sos);
+    int guard;
+    guard = 0;
+    while (path_force_flight && guard < 400) begin
+      accept = acc && path_rst_n;
+      accept_sos = sos;
+      tick();
+      guard++;
+    end
+  endtask
+
+  task automatic case_forced_flight();
+    int unsigned        saved_latency;
+    logic        [63:0] tag;
+    logic               old_bank;
+
+    // A fixed long path keeps the requests below inside the forced flight.
+    saved_latency = path_latency;
+    path_latency  = 16;
+
+    // tag due in the flight, with and without samples
+    forced_start(0);
+    request(`HDFE_MODE_TAG, 0, time_count + `HDFE_TAG_LEAD);
+    accept = 1;
+    tick();
+    run(8, 1);
+    expect_true("tag inside the forced flight", path_force_flight);
+    expect_true("tag due in the forced flight rejected",
+                count_reject == 1 && count_landed == 0 && !sw_busy);
+    drain();
+
+    forced_start(0);
+    request(`HDFE_MODE_TAG, 0, time_count + 6);
+    tick();
+    run(8, 0);
+    expect_true("tag due in a gap of the forced flight rejected",
+                path_force_flight && count_reject == 1 && !sw_busy);
+    drain();
+
+    // sample mode waits for the forced exit and skips the gap after it
+    forced_start(0);
+    request(`HDFE_MODE_SAMPLE, 0, 0);
+    accept = 1;
+    tick();
+    run_out_forced(1, 0);
+    expect_true("sample commit held through the forced flight", count_landed == 0 && sw_busy);
+    run(1, 0);
+    run(1, 1);
+    expect_true("sample commit lands after the forced exit",
+                count_landed == 1 && last_land_cycle == forced_exit_cycle + 2);
+    drain();
+
+    // symbol mode ignores symbol starts in the flight
+    forced_start(0);
+    request(`HDFE_MODE_SYMBOL, 0, 0);
+    tick();
+    run_out_forced(1, 1);
+    expect_true("symbol commit held through the forced flight", count_landed == 0 && sw_busy);
+    run(2, 1);
+    accept = 1;
+    accept_sos = 1;
+    tick();
+    expect_true("symbol commit lands on the next symbol start",
+                count_landed == 1 && last_land_cycle == forced_exit_cycle + 3);
+    drain();
+
+    // engine flip on a sample in the flight is refused
+    forced_start(1);
+    old_bank = act_bank;
+    eng_flip_req = 1;
+    eng_flip_epoch = epoch;
+    eng_flip_bank = act_bank;
+    tick();
+    run(1, 1);
+    expect_true("engine flip in the forced flight refused",
+                path_force_flight && count_flipref == 1 && count_done == 0 && act_bank == old_bank);
+    drain();
+
+    // engine flip pending across the flight without samples lands after it
+    forced_start(1);
+    eng_flip_req   = 1;
+    eng_flip_epoch = epoch;
+    eng_flip_bank  = act_bank;
+    tick();
+    run_out_forced(0, 0);
+    run(1, 1);
+    expect_true("engine flip lands after the forced exit", count_done == 1 && count_flipref == 0);
+    drain();
+
+    // tag and engine flip on the forced sample itself
+    hw_reset();
+    path_rst_n = 0;
+    run(3, 0);
+    tag = time_count + `HDFE_TAG_LEAD;
+    request(`HDFE_MODE_TAG, 0, tag);
+    tick();
+    run(6, 0);
+    path_rst_n = 1;
+    run(1, 0);
+    run(1, 1);
+    expect_true("tag lands on the forced sample", count_landed == 1 && count_reject == 0);
+    drain();
+    expect_true("tag on the forced sample exits", !sw_busy);
+
+    hw_reset();
+    take_ownership();
+    path_rst_n = 0;
+    run(3, 0);
+    eng_flip_req   = 1;
+    eng_flip_epoch = epoch;
+    eng_flip_bank  = act_bank;
+    tick();
+    path_rst_n = 1;
+    run(1, 0);
+    run(1, 1);
+    expect_true("engine flip lands on the forced sample", count_done == 1 && count_flipref == 0);
+    drain();
+    expect_true("engine flip on the forced sample exits", !commit_status[`HDFE_CS_EFLIGHT_BIT]);
+
+    path_latency = saved_latency;
   endtask
 
   // random traffic
@@ -849,6 +1007,8 @@ module tb_commit_engine;
     exit_tok = 0;
     exit_flip = 0;
     path_force_pending = 1;
+    path_force_flight = 0;
+    forced_exit_cycle = 0;
     @(negedge clk);
 
     case_tag_lead();
@@ -858,6 +1018,7 @@ module tb_commit_engine;
     case_engine_flips();
     case_owner_waits();
     case_path_reset();
+    case_forced_flight();
     $display("directed cases done, %0d errors", errors);
 
     hw_reset();
