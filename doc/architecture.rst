@@ -108,10 +108,16 @@ Commit engine and path
    * - ``tok_busy``
      - path to engine, window, capture
      - some token or flip of the antenna is in flight, forced ones
-       included
+       included, or a marked sample is accepted in this cycle
    * - ``act_bank``
      - commit engine to path and window
      - active LUT bank select
+
+The path counts marked samples between acceptance and exit, so
+``tok_busy`` needs no knowledge of the stage latencies. The commit engine
+holds every landing while the forced token of a path reset is in flight,
+because a landing behind it would change the active group before the
+forced token reaches the later stages.
 
 Memory window targets
 ---------------------
