@@ -1,0 +1,162 @@
+module hdfe_obs_check #(
+    parameter int NUM_ANT = 4
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  hw_rst_n,
+    input logic [          63:0] time_count,
+    input logic [   NUM_ANT-1:0] tok_busy,
+    input logic [32*NUM_ANT-1:0] epoch,
+    input logic [   NUM_ANT-1:0] act_bank,
+    input logic [           1:0] ant_sel,
+    input logic [           1:0] obs_ant_sel,
+    input logic                  obs_settle,
+    input logic                  capture_start,
+    input logic                  capture_end,
+    input logic                  capture_done,
+    input logic                  running,
+    input logic                  bus_write,
+    input logic [          31:0] cap_tag,
+    input logic [          63:0] cap_time,
+    input logic                  ev_cap_done,
+    input logic                  ev_cap_discard,
+    input logic                  s_cap_req_valid,
+    input logic                  s_cap_req_ready,
+    input logic                  s_cap_rsp_valid,
+    input logic                  s_cap_rsp_err
+);
+
+  localparam int RUN_MAX = 8192 + 1023 + 1;
+
+  // what the capture started with
+  logic        open_reg;
+  logic [ 1:0] start_ant_reg;
+  logic        start_bank_reg;
+  logic [31:0] start_epoch_reg;
+  logic [63:0] start_time_reg;
+  logic        epoch_moved_reg;
+  logic        ended_reg;
+  int          run_cycles_reg;
+  logic [31:0] live_epoch;
+  logic [ 3:0] tok_all;
+  logic [ 3:0] bank_all;
+
+  assign tok_all = 4'(tok_busy);
+  assign bank_all = 4'(act_bank);
+
+  assign live_epoch = epoch[start_ant_reg*32+:32];
+
+  always_ff @(posedge clk) begin
+    if (!hw_rst_n) begin
+      open_reg        <= 1'b0;
+      epoch_moved_reg <= 1'b0;
+      ended_reg       <= 1'b0;
+      run_cycles_reg  <= 0;
+      start_ant_reg   <= 2'd0;
+      start_bank_reg  <= 1'b0;
+      start_epoch_reg <= 32'd0;
+      start_time_reg  <= 64'd0;
+    end else begin
+      ended_reg <= capture_end;
+      if (capture_start) begin
+        open_reg        <= 1'b1;
+        epoch_moved_reg <= 1'b0;
+        run_cycles_reg  <= 0;
+        start_ant_reg   <= ant_sel;
+        start_bank_reg  <= bank_all[ant_sel];
+        start_epoch_reg <= epoch[ant_sel*32+:32];
+        start_time_reg  <= time_count;
+      end else if (open_reg) begin
+        run_cycles_reg <= run_cycles_reg + 1;
+        if (live_epoch != start_epoch_reg) epoch_moved_reg <= 1'b1;
+        if (capture_end) open_reg <= 1'b0;
+      end
+    end
+  end
+
+  // start
+  start_without_token :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) capture_start |-> !tok_all[ant_sel]);
+
+  start_after_settle :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) capture_start |-> !obs_settle);
+
+  start_on_stable_select :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) capture_start |-> obs_ant_sel == ant_sel);
+
+  no_start_while_open :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) capture_start |-> !open_reg);
+
+  // select and settle
+  select_stable_while_running :
+  assert property (@(posedge clk) disable iff (!rst_n) running |-> $stable(obs_ant_sel));
+
+  select_stable_while_settling :
+  assert property (@(posedge clk) disable iff (!rst_n) obs_settle && $past(
+      obs_settle
+  ) |-> $stable(
+      obs_ant_sel
+  ));
+
+  settle_only_between_captures :
+  assert property (@(posedge clk) disable iff (!rst_n) obs_settle |-> !running);
+
+  // outcome
+  outcome_bounded :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) open_reg |-> run_cycles_reg <= RUN_MAX);
+
+  one_outcome :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) !(ev_cap_done && ev_cap_discard));
+
+  event_follows_end :
+  assert property (@(posedge clk) disable iff (!hw_rst_n)
+      (ev_cap_done || ev_cap_discard) |-> ended_reg);
+
+  done_keeps_tag :
+  assert property (@(posedge clk) disable iff (!hw_rst_n)
+      ev_cap_done |-> cap_tag[1:0] == start_ant_reg && cap_tag[4] == start_bank_reg &&
+          cap_tag[31:16] == start_epoch_reg[15:0] && cap_time == start_time_reg);
+
+  done_without_epoch_change :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) capture_done |-> !epoch_moved_reg);
+
+  tag_reserved_zero :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) cap_tag[15:5] == 0 && cap_tag[3:2] == 0);
+
+  // bus
+  bus_write_never_during_capture :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) bus_write |-> !running);
+
+  bus_refused_during_capture :
+  assert property (@(posedge clk) disable iff (!hw_rst_n)
+      s_cap_req_valid && s_cap_req_ready && running |-> ##3 s_cap_rsp_valid && s_cap_rsp_err);
+
+endmodule
+
+bind hdfe_obs_capture hdfe_obs_check #(
+    .NUM_ANT(NUM_ANT)
+) u_obs_check (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .hw_rst_n       (hw_rst_n),
+    .time_count     (time_count),
+    .tok_busy       (tok_busy),
+    .epoch          (epoch),
+    .act_bank       (act_bank),
+    .ant_sel        (ant_sel),
+    .obs_ant_sel    (obs_ant_sel),
+    .obs_settle     (obs_settle),
+    .capture_start  (capture_start),
+    .capture_end    (capture_end),
+    .capture_done   (capture_done),
+    .running        (running_reg),
+    .bus_write      (bus_write),
+    .cap_tag        (cap_tag),
+    .cap_time       (cap_time),
+    .ev_cap_done    (ev_cap_done),
+    .ev_cap_discard (ev_cap_discard),
+    .s_cap_req_valid(s_cap_req_valid),
+    .s_cap_req_ready(s_cap_req_ready),
+    .s_cap_rsp_valid(s_cap_rsp_valid),
+    .s_cap_rsp_err  (s_cap_rsp_err)
+);
