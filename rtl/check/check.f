@@ -1,0 +1,11 @@
+rtl/check/hdfe_apb_check.sv
+rtl/check/hdfe_axi_check.sv
+rtl/check/hdfe_axis_check.sv
+rtl/check/hdfe_cfr_check.sv
+rtl/check/hdfe_clip_check.sv
+rtl/check/hdfe_commit_check.sv
+rtl/check/hdfe_dpd_check.sv
+rtl/check/hdfe_ingress_check.sv
+rtl/check/hdfe_obs_check.sv
+rtl/check/hdfe_out_check.sv
+rtl/check/hdfe_regs_check.sv
