@@ -24,7 +24,7 @@ lint-large lint-small: lint-%:
 	  $(RTL_SRC) $(shell cat $(CHECK_F))
 
 test:
-	python3 -m pytest -q dv/tests
+	python3 -m pytest -q -n auto --dist loadfile dv/tests
 
 elab:
 	mkdir -p $(BUILD)/elab
