@@ -559,6 +559,25 @@ Software becomes owner when the bit is zero and no engine flip is in
 flight; a pending engine flip is then dropped as refused and a running
 iteration is aborted.
 
+Adaptation engine
+~~~~~~~~~~~~~~~~~
+
+The adaptation engine (alignment, accumulator, solver, LUT builder and
+controller) is not built yet. Its engine flip slot in the commit engine is
+built and held idle. The engine must keep these rules, which the commit
+engine already enforces where they meet it:
+
+* The builder claims the idle bank before writing it and holds the claim
+  until its flip has passed the actuator or has been refused.
+* A rollback that is refused because a software commit changed the epoch
+  is requested again with the current epoch, and the previous bank is
+  kept free of writes until the rollback lands or adaptation halts.
+* The condition check factors the Gram matrix in an orthogonal
+  envelope-polynomial basis before diagonal loading and compares the
+  pivots there with the committed fraction of the largest, so a capture
+  of rank one (a constant-envelope tone) is refused as singular. Diagonal
+  loading is applied only to a matrix that passed the check.
+
 Epoch
 ~~~~~
 

@@ -1,0 +1,154 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no
+part in it. They worked concrete cases through the plan and reported the
+faults they could show. A second review of the plan, against the
+requirements, added DR-10 to DR-15. Each row gives the failing case, its
+severity, the fix now in the design, and the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-1
+     - A flip lands and the old bank counts as idle at once, so a bus write
+       to it is accepted while the actuator still reads it for the samples
+       ahead of the token. A pulse bank written just after a pulse swap
+       has the same fault.
+     - high
+     - No LUT or pulse bank of an antenna is writable while a token or
+       flip of that antenna is in flight. A pulse bank is writable only
+       when neither the active group nor the stage's working copy selects
+       it and no generator reads it.
+     - pending
+   * - DR-2
+     - A flip lands shortly after a symbol start. The capture starts on that
+       symbol, records the new bank and epoch, and then stores samples that
+       were made with the old bank.
+     - high
+     - A capture does not start while a token is in flight for its
+       antenna, and an epoch change during a capture discards it.
+     - pending
+   * - DR-3
+     - The builder releases its claim when it requests the flip. Before the
+       flip lands, a bus write or a software commit changes the bank or
+       the index scale, and the flip then activates a table that nobody
+       intended. A rollback after a software commit reactivates a bank
+       that software had left.
+     - high
+     - The builder holds its claim until its flip passes the actuator or
+       is refused. Engine flips carry the expected epoch and bank and are
+       refused at landing when either has changed.
+     - pending
+   * - DR-4
+     - A path soft reset while a commit is in flight either leaves the
+       engine waiting for a token that never comes, or leaves working
+       copies at reset values while ownership assumes another bank is
+       live.
+     - high
+     - The path reset keeps the active group, clears pending and in-flight
+       state, increments the epoch, and the first sample after release
+       carries a forced token and flip that reload every working copy.
+     - pending
+   * - DR-5
+     - A tag is armed and the timing unit then steps the time count past
+       it or back to zero. The commit lands mid-symbol without a flag, or
+       waits for a long time and blocks every other commit.
+     - medium
+     - Any time-count step other than +1 while a tag is armed rejects the
+       tag with the reject flag.
+     - pending
+   * - DR-6
+     - The engine flips to bank B while the shadow group still selects A.
+       The next software commit of a trim value copies the whole group and
+       restores A.
+     - high
+     - The active LUT bank select is outside the settings group and
+       changes only on a flip.
+     - pending
+   * - DR-7
+     - Software loads new tables into the idle bank for a carrier change,
+       and a capture already in processing lets the builder overwrite that
+       bank without an error.
+     - high
+     - The LUT banks belong to software while adaptation is disabled and
+       to the engine while it is enabled. The other writer gets SLVERR or
+       is not started.
+     - pending
+   * - DR-8
+     - Fifteen 8 x 8 accumulator tiles waste lanes on the diagonal and need
+       about 247,000 cycles against about 210,000 allowed.
+     - medium
+     - Ten off-diagonal passes and three passes of packed diagonal
+       triangles with per-lane operand tables: 13 passes, about 214,000
+       cycles.
+     - not built yet
+   * - DR-9
+     - The CFR delay line holds two samples in a 64-bit word, so the three
+       sideband bits of each sample do not fit.
+     - medium
+     - The sideband bits run in a flop delay line of the same length
+       beside the RAM.
+     - pending
+   * - DR-10
+     - A stage loads its settings when the token enters it but uses the
+       CFR threshold again many cycles later. A peak detected under the old
+       threshold just ahead of the token is then cancelled with the new
+       threshold and the new pulse bank, which can raise the peak.
+     - high
+     - Each setting is loaded when the token reaches the register that uses
+       it, and the threshold, pulse bank and length of a detected peak
+       travel with the peak to its generator.
+     - pending
+   * - DR-11
+     - After an overpower shutdown, a path soft reset reloads the active
+       group through the forced token, which still says unmuted, so the
+       antenna returns at full power with no ramp and no unmute commit.
+     - high
+     - Every path reset leaves the output muted, the forced token never
+       unmutes, and only a later commit with mute clear starts the unmute
+       ramp. The fault latch of the overpower shutdown will be kept through
+       a path reset.
+     - pending
+   * - DR-12
+     - Adaptation is enabled while a software commit with a flip is
+       pending. The engine claims the bank that the commit will activate
+       and overwrites it.
+     - high
+     - The engine becomes owner only when no software commit carrying a
+       flip is pending or in flight.
+     - pending
+   * - DR-13
+     - A pending software commit blocks a rollback flip, and when it lands
+       it changes the epoch so that the rollback is refused as stale and the
+       bad bank stays live.
+     - high
+     - Engine flips have their own request slot per antenna and can land
+       while a software commit is pending. Retrying a refused rollback with
+       the current epoch and protecting the previous bank belong to the
+       adaptation controller.
+     - pending
+   * - DR-14
+     - After diagonal loading, the pivot test cannot tell a rank-one capture
+       (a constant-envelope tone) from a good one, so coefficients fitted
+       at one amplitude can fill every LUT entry.
+     - high
+     - The condition check factors the matrix in an orthogonal
+       envelope-polynomial basis before loading and applies the pivot test
+       there.
+     - not built yet
+   * - DR-15
+     - The slot counter that indexes the downlink pattern starts at zero
+       after a reset, whatever slot the radio is in, so uplink symbols can
+       be taken for downlink for as long as the radio runs.
+     - high
+     - The counter is aligned to a software-given time count of a pattern
+       slot 0, keeps its alignment through the engine reset, and captures
+       are blocked until it is aligned.
+     - pending

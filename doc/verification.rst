@@ -1,0 +1,221 @@
+Verification
+============
+
+The block is verified against one Python reference model and the
+specification in ``doc/interface.rst``. The model and the top-level tests
+are written from the documents alone, never from the RTL, and expected
+values come from the model or from an independent calculation in the
+test. The testbench is module-based SystemVerilog with bus-functional
+models and runs in Verilator with assertions on and random initial
+state. Every test runs on fixed seeds.
+
+Running
+-------
+
+``make test`` runs every unit and top-level test through pytest. ``make
+lint`` runs Verilator and slang on both builds, ``make elab`` reads the
+whole design into Yosys and checks for latches, combinational loops and
+undriven or multiply driven nets, and ``make mutants`` runs the mutant
+table. ``make papr`` measures the crest-factor target on the RTL output.
+
+Testbench
+---------
+
+``dv/tb/hdfe_tb.sv`` holds the design and the bus-functional models: an
+APB master, an AXI4 master with random gaps and random ready on B and R,
+per-antenna stream sources with random ``tvalid`` gaps, per-antenna DAC
+sinks with random backpressure, an observation source, a timing-unit model
+with slot strobes and time-count jumps, and a cycle watchdog. Tests are
+either SystemVerilog tasks or scripts written by the Python tests. The
+script operations and file formats are described in ``dv/README.rst``.
+
+Unit tests
+----------
+
+Only the hardest units have a testbench of their own. Each one compares
+the unit against a calculation written from its document.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - test
+   * - commit engine
+     - ``dv/tests/test_unit_commit.py``
+   * - memory window
+     - ``dv/tests/test_unit_window.py``
+   * - ingress and CFR stage
+     - ``dv/tests/test_unit_cfr.py``
+   * - interpolator, polar clip, output stage
+     - ``dv/tests/test_unit_out.py``
+   * - basis front end and actuator
+     - ``dv/tests/test_unit_dpd.py``
+   * - observation schedule and capture
+     - ``dv/tests/test_unit_obs.py``
+   * - register header
+     - ``dv/tests/test_regs_header.py``
+
+Directed transmit-path tests
+----------------------------
+
+These tests drive one antenna through scripts in both builds, with random
+input gaps and DAC backpressure. Every source starts stopped and is moved
+by exact sample counts, so a sample-mode request lands on a sample that is
+known when the script is written. Each test compares every DAC beat of the
+antenna with the model, segment by segment across path resets, using the
+path latency of 443 samples given by the stage latencies. Memory contents
+are read back over the window where the specification allows a read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - covers
+   * - ``test_dir_bank_writes_refused_in_flight``
+     - bursts to both LUT banks and all four pulse banks, one beat a
+       cycle, from a flip landing until one sample before its token leaves,
+       and again for a commit without a flip. Every burst answers SLVERR,
+       the banks are unchanged afterwards, ``COMMIT_STATUS`` shows the
+       flight up to the last sample and the inactive banks accept writes
+       after it
+   * - ``test_dir_reset_during_commit``
+     - path reset with a flip commit pending, just landed, in mid path and
+       one sample before its exit. The commit is dropped while the active
+       group, the bank and ``EPOCH`` keep what had landed, the banks answer
+       SLVERR in reset, a request and a LUT write straight after release
+       land on the forced-token sample and are accepted, and antenna 0
+       runs undisturbed
+   * - ``test_dir_trim_commit_keeps_flipped_bank``
+     - a flip, then a commit that changes only ``TRIM``. The active bank
+       stays, as seen in ``COMMIT_STATUS`` bits 4 and 6 and at the DAC
+   * - ``test_dir_threshold_commit_after_peak``
+     - a threshold and pulse bank raise landing 0 to 40 samples after a
+       peak that lies between the old and the new threshold, with later
+       peaks below and above the new threshold
+   * - ``test_dir_reset_leaves_muted``
+     - an unmuted path is reset. The DAC output is exactly zero through the
+       forced token and a commit that keeps the mute, and the unmute ramp
+       of the next commit follows the model
+   * - ``test_dir_pulse_swap_in_flight``
+     - both stages swap pulse banks while their generators play pulses
+       that span the token
+   * - ``test_dir_lut_flip_pair_boundary``
+     - LUT flips requested at an odd and at an even input sample. The pair
+       before the flip comes from the old bank and the pair of the flip
+       from the new bank
+   * - ``test_dir_generator_overflow``
+     - a cluster of sixteen peaks against eight generators. ``CFR1_MISS``,
+       ``CFR2_MISS`` and ``CLIP_COUNT`` equal the model counts and no DAC
+       sample exceeds the clip ceiling
+   * - ``test_dir_active_group_at_landing``
+     - the active group at offset 0x80 for sample, symbol and tag commits.
+       It keeps the old value while a request is pending and shows the new
+       one within one APB poll period (four cycles) after the landing
+       cycle taken from the event log
+
+The APB master reads at most one register every two cycles, so the last
+test bounds the change to a window of four cycles instead of one cycle.
+
+Planned tests of units not built yet
+------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - planned test
+   * - a rank-one capture (constant-envelope tone at full scale) and an
+       empty capture reach the solver
+     - the solver refuses both and leaves the LUT banks untouched, while
+       a 256-QAM OFDM capture of the same power is solved and matches
+       ``numpy.linalg.lstsq`` within the stated tolerance (DR-14)
+   * - a rollback is due while a software commit is pending
+     - the engine flip lands before the software commit, or is retried
+       with the new epoch after it, and the previous bank is never written
+       in between (DR-13)
+   * - the builder's claim meets a software commit at several offsets
+     - the flip is refused when the epoch changed and the claim is held
+       until the flip passes the actuator or is refused (DR-3)
+   * - overpower shutdown then path soft reset before an unmute commit
+     - the fault latch and the mute survive the reset (DR-11)
+   * - a commit scheduled on the sample where an overpower shutdown fires
+     - the commit lands and the shutdown ramp is neither cancelled nor
+       shortened
+   * - accumulator cycle count per capture in both builds
+     - about 214,000 cycles in the large build (DR-8)
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` is a table of deliberate test bugs. Each row is
+a one-line fault that is applied to a copy of the RTL, never to the
+product, and run against the test named in the row. The lines were drawn
+once with ``shuf`` from a fixed random source by
+``dv/mutants/draw_mutants.py``, half in control logic, and each fault was
+picked from a fixed list of operators. A mutant is killed when its test
+fails, the cycle watchdog included. A build error or a wall-clock
+time-out is not a kill. ``dv/mutants/active_units.txt`` lists the units
+whose own tests pass, and only their rows run in CI.
+
+PA and observation models
+-------------------------
+
+With ``+RFLOOP=<file>`` the observation stream comes from
+``hdfe_tb_rfloop`` instead of the file source. Every antenna drives its own
+PA model with its DAC beats, one sample pair a cycle, and a cycle without a
+DAC beat feeds zeros. The receiver takes the PA output of the antenna on
+``obs_ant_sel`` and offers one beat a cycle, the earlier sample in bits
+31:0. A beat that is not taken is held, and the pair made meanwhile is
+lost. ``dv/model/pa_model.py`` is the NumPy twin of both models and writes
+the parameter file, so the testbench and the twin use the same numbers.
+
+The PA is a generalized memory polynomial over lags 0 to 3 and orders 1 to
+7, odd and even. Cross terms pair the signal at lag l with the envelope at
+lag l + 1 (lagging, l from 0 to 2) and at lag l - 1 (leading, l from 1 to
+3), so the model stays causal. The coefficients of order k are scaled by
+s to the power k - 1, and s (1.448) was found by a search for the ACLR
+below. The PA noise is 60 dB under the PA output power on the test signal.
+
+.. list-table:: Observation receiver
+   :header-rows: 1
+
+   * - stage
+     - setting
+   * - integer delay
+     - 7 samples (``rx_delay``)
+   * - fractional delay
+     - 0.3 sample, cubic Lagrange interpolator, which adds one sample
+   * - gain and phase offset
+     - 0.85 and 0.4 rad
+   * - noise
+     - complex, 1e-4 rms
+   * - quantization
+     - 16 bits with 15 fraction bits, rounded half up and saturated
+
+Both noise sources are complex Gaussian samples made from a hash of the
+seed, the stream (antenna a for its PA, 8 for the receiver) and the sample
+index 2 t + h of half h of cycle t. The twin can therefore rebuild any
+stretch of the stream without replaying the rest. With ``+RFLOG=<file>``
+the model writes one line a cycle: cycle, time count, selected antenna, the
+DAC beat of that antenna taken in the cycle (zero if none), the observation
+beat offered and 1 if it was taken. ``pa_model.replay`` recomputes the
+offered beats from this log, and the two agree bit for bit.
+
+ACLR is measured with the 100 MHz NR test signal of ``dv/model/ofdm.py``
+(256-QAM on 3276 subcarriers at 30 kHz, rms 0.2) after the model
+halfband interpolator, at 737.28 Msps. The power spectral density is a
+Welch estimate (Hann window of 8192 points, half overlap). The carrier and
+the adjacent channels centred at -100 MHz and +100 MHz are each integrated
+over the occupied 98.28 MHz, and the worse adjacent channel is reported.
+
+.. list-table:: ACLR, ``python3 dv/model/pa_model.py``
+   :header-rows: 1
+
+   * - signal
+     - ACLR
+   * - DAC stream at the PA input
+     - -42.1 dBc
+   * - PA output, uncorrected
+     - -32.0 dBc
+
+``python3 dv/model/pa_model.py --tune`` repeats the search for s.
