@@ -313,8 +313,8 @@ LUT bank
 The actuator keeps its own bank select. It loads ``act_bank`` when the pair
 carrying the flip bit is read from the LUTs. That pair is the first read
 from the new bank, and since the flip bit rides on the earlier sample the
-change always lands on an even sample. The path reset clears the bank
-select to 0, and the forced token reloads it.
+change always lands on an even sample. While the path is in reset the
+bank select follows ``act_bank``, and the forced token reloads it.
 
 Latency
 ~~~~~~~

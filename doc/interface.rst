@@ -143,11 +143,28 @@ An antenna's path accepts a sample whenever its skid buffer has room and
 is not in reset. In normal operation ``tvalid`` and ``tready`` are high
 every cycle and the path never stalls. The path advances only when a
 sample is waiting at its input and the egress buffer has room, so every
-accepted sample produces exactly one DAC beat, and the DAC beat that
-follows the n-th accepted sample carries samples 2(n - L) and
-2(n - L) + 1 of the interpolated stream. The latency L, in input samples,
-is the same in both builds and for every setting and commit. Before the
-L-th sample after a reset the DAC beats carry zeros.
+accepted sample produces exactly one DAC beat. Counting input samples and
+DAC beats from 0 after a reset of the path, DAC beat n carries samples
+2(n - L) and 2(n - L) + 1 of the interpolated stream, where sample 2k is
+input sample k after the interpolator. The latency L is 443 input
+samples, in both builds and for every setting and commit. The first L
+beats after a reset carry zeros.
+
+.. list-table:: Latency by stage, in input samples
+   :header-rows: 1
+
+   * - stage
+     - latency
+   * - CFR stage 1 and CFR stage 2
+     - 192 each
+   * - halfband interpolator
+     - 13
+   * - polar clip
+     - 11
+   * - basis front end and actuator
+     - 28
+   * - output trim and ramp
+     - 7
 
 Every sample carries a start-of-symbol bit (from ``tuser``), a
 start-of-slot bit (set on the first start of symbol accepted at or after a

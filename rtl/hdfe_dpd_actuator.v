@@ -49,12 +49,14 @@ module hdfe_dpd_actuator #(
   localparam [`HDFE_APB_DATA_W-1:0] CTRL_DEFAULT = `HDFE_DEF_DPD_CTRL;
 
   // bank select, loaded as the flip pair is read
+  // It follows act_bank during a path reset, so that the bank left idle by
+  // the active select stays writable from the bus before the forced token.
   reg  bank_reg;
   wire bank_use = s_sb[`HDFE_SB_FLIP] ? act_bank : bank_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      bank_reg <= 1'b0;
+      bank_reg <= act_bank;
     end else if (adv) begin
       bank_reg <= bank_use;
     end

@@ -87,6 +87,20 @@ module hdfe_top #(
     end
   end
 
+  // The hardware reset reaches every unit directly, so the ports are quiet
+  // from the first cycle of reset, before the registered copies settle.
+  wire [NUM_ANT-1:0] path_rst_n;
+  wire               engine_rst_n;
+  wire [NUM_ANT-1:0] path_tready;
+  wire [NUM_ANT-1:0] path_tvalid;
+  wire               obs_tready;
+
+  assign path_rst_n        = path_rst_n_reg & {NUM_ANT{rst_n}};
+  assign engine_rst_n      = engine_rst_n_reg & rst_n;
+  assign s_axis_tx_tready  = path_tready & path_rst_n;
+  assign m_axis_dac_tvalid = path_tvalid & path_rst_n;
+  assign s_axis_obs_tready = obs_tready & engine_rst_n;
+
   // register file and commit engine signals
   wire [  NUM_ANT*`HDFE_GRP_W-1:0] act_grp;
   wire [              NUM_ANT-1:0] req_valid;
@@ -275,7 +289,7 @@ module hdfe_top #(
       hdfe_commit_engine u_commit (
           .clk             (clk),
           .rst_n           (rst_n),
-          .path_rst_n      (path_rst_n_reg[ant]),
+          .path_rst_n      (path_rst_n[ant]),
           .time_count      (time_count),
           .req_valid       (req_valid[ant]),
           .req_mode        (req_mode[ant*`HDFE_MODE_W+:`HDFE_MODE_W]),
@@ -312,13 +326,13 @@ module hdfe_top #(
       ) u_path (
           .clk              (clk),
           .hw_rst_n         (rst_n),
-          .rst_n            (path_rst_n_reg[ant]),
+          .rst_n            (path_rst_n[ant]),
           .s_axis_tdata     (s_axis_tx_tdata[ant*`HDFE_CPLX_W+:`HDFE_CPLX_W]),
           .s_axis_tuser     (s_axis_tx_tuser[ant]),
           .s_axis_tvalid    (s_axis_tx_tvalid[ant]),
-          .s_axis_tready    (s_axis_tx_tready[ant]),
+          .s_axis_tready    (path_tready[ant]),
           .m_axis_tdata     (m_axis_dac_tdata[ant*`HDFE_DAC_W+:`HDFE_DAC_W]),
-          .m_axis_tvalid    (m_axis_dac_tvalid[ant]),
+          .m_axis_tvalid    (path_tvalid[ant]),
           .m_axis_tready    (m_axis_dac_tready[ant]),
           .slot_strobe      (slot_strobe),
           .act_grp          (act_grp[ant*`HDFE_GRP_W+:`HDFE_GRP_W]),
@@ -364,7 +378,7 @@ module hdfe_top #(
       .NUM_ANT(NUM_ANT)
   ) u_obs_sched (
       .clk          (clk),
-      .rst_n        (engine_rst_n_reg),
+      .rst_n        (engine_rst_n),
       .hw_rst_n     (rst_n),
       .time_count   (time_count),
       .slot_strobe  (slot_strobe),
@@ -378,7 +392,7 @@ module hdfe_top #(
       .cap_sb       (cap_sb),
       .cap_valid    (cap_valid),
       .out_quiet    (out_quiet),
-      .path_rst_n   (path_rst_n_reg),
+      .path_rst_n   (path_rst_n),
       .capture_start(capture_start),
       .capture_end  (capture_end),
       .capture_done (capture_done),
@@ -395,7 +409,7 @@ module hdfe_top #(
       .NUM_ANT(NUM_ANT)
   ) u_obs_capture (
       .clk              (clk),
-      .rst_n            (engine_rst_n_reg),
+      .rst_n            (engine_rst_n),
       .hw_rst_n         (rst_n),
       .time_count       (time_count),
       .obs_ctrl         (obs_ctrl),
@@ -404,13 +418,13 @@ module hdfe_top #(
       .cap_u            (cap_u),
       .cap_valid        (cap_valid),
       .out_quiet        (out_quiet),
-      .path_rst_n       (path_rst_n_reg),
+      .path_rst_n       (path_rst_n),
       .tok_busy         (tok_busy),
       .epoch            (epoch),
       .act_bank         (act_bank),
       .s_axis_obs_tdata (s_axis_obs_tdata),
       .s_axis_obs_tvalid(s_axis_obs_tvalid),
-      .s_axis_obs_tready(s_axis_obs_tready),
+      .s_axis_obs_tready(obs_tready),
       .ant_sel          (sched_ant_sel),
       .settling         (sched_settling),
       .armed            (sched_armed),
