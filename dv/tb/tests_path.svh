@@ -1,0 +1,3 @@
+  task automatic path_dispatch(input string name, output bit found);
+    found = 1'b0;
+  endtask

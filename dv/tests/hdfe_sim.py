@@ -1,0 +1,320 @@
+"""Verilator build and run of the top-level testbench."""
+
+import fcntl
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+from dataclasses import dataclass, field
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+SIM_DIR = ROOT / "build" / "sim"
+TB_DIR = ROOT / "dv" / "tb"
+
+BUILDS = {
+    "large": {"NUM_ANT": 4, "NUM_LUT": 12, "NUM_COEF": 40, "NUM_LANES": 64, "AXI_ID_W": 4},
+    "small": {"NUM_ANT": 2, "NUM_LUT": 8, "NUM_COEF": 24, "NUM_LANES": 32, "AXI_ID_W": 4},
+}
+
+
+def tb_files():
+    """Testbench sources: the package first, the top module last."""
+    models = sorted(p for p in TB_DIR.glob("hdfe_tb_*.sv") if p.name != "hdfe_tb_pkg.sv")
+    return [TB_DIR / "hdfe_tb_pkg.sv", *models, TB_DIR / "hdfe_tb.sv"]
+
+
+VERILATOR_FLAGS = [
+    "--binary",
+    "--timing",
+    "--assert",
+    "-Wno-fatal",
+    "--x-initial",
+    "unique",
+    "--x-assign",
+    "unique",
+    "-j",
+    "0",
+    "--build-jobs",
+    "8",
+    "-CFLAGS",
+    "-O1",
+    "--top-module",
+    "hdfe_tb",
+]
+
+RESP = {"OKAY": 0, "SLVERR": 2, "DECERR": 3}
+
+
+class BuildError(RuntimeError):
+    pass
+
+
+def filelist():
+    """Include folders and sources named by the RTL file lists.
+
+    HDFE_SIM_FILELIST replaces rtl/hdfe.f, for a top that lives elsewhere.
+    """
+    top_list = Path(os.environ.get("HDFE_SIM_FILELIST", ROOT / "rtl" / "hdfe.f"))
+    lists = [top_list]
+    check_list = ROOT / "rtl" / "check" / "check.f"
+    if check_list.exists() and "HDFE_SIM_FILELIST" not in os.environ:
+        lists.append(check_list)
+    incdirs, sources = [], []
+    for path in lists:
+        if not path.exists():
+            raise BuildError(f"file list {path} does not exist")
+        _read_list(path, incdirs, sources)
+    return incdirs, sources
+
+
+def _resolve(text):
+    path = Path(text)
+    return path if path.is_absolute() else ROOT / path
+
+
+def _read_list(path, incdirs, sources):
+    words = []
+    for raw in path.read_text().splitlines():
+        words += raw.split("//")[0].split("#")[0].split()
+    words = iter(words)
+    for word in words:
+        if word in ("-I", "-f", "-F"):
+            argument = next(words, "")
+            if word == "-I":
+                incdirs.append(_resolve(argument))
+            else:
+                _read_list(_resolve(argument), incdirs, sources)
+        elif word.startswith("-I"):
+            incdirs.append(_resolve(word[2:]))
+        elif word.startswith("+incdir+"):
+            incdirs.extend(_resolve(d) for d in word[8:].split("+") if d)
+        elif not word.startswith(("-", "+")):
+            sources.append(_resolve(word))
+
+
+def _digest(build, incdirs, sources):
+    digest = hashlib.sha256()
+    digest.update(repr((build, BUILDS[build], VERILATOR_FLAGS)).encode())
+    files = list(sources) + tb_files() + sorted(TB_DIR.glob("*.svh"))
+    for folder in incdirs:
+        if folder.is_dir():
+            files += sorted(p for p in folder.iterdir() if p.is_file())
+    for path in files:
+        digest.update(str(path).encode())
+        digest.update(path.read_bytes() if path.exists() else b"missing")
+    return digest.hexdigest()[:16]
+
+
+_BUILT = {}
+
+
+def prepare(build="large"):
+    """Builds the testbench for one build once and returns the binary."""
+    if build not in BUILDS:
+        raise ValueError(f"unknown build {build}")
+    if build in _BUILT:
+        return _BUILT[build]
+    incdirs, sources = filelist()
+    digest = _digest(build, incdirs, sources)
+    folder = SIM_DIR / build
+    folder.mkdir(parents=True, exist_ok=True)
+    binary = folder / f"obj_{digest}" / "Vhdfe_tb"
+    with open(SIM_DIR / f"{build}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not binary.exists():
+            _compile(build, digest, incdirs, sources, folder)
+        # other sessions may still be about to start an older binary, so
+        # the three newest are kept
+        objects = sorted(folder.glob("obj_*"), key=lambda p: p.stat().st_mtime, reverse=True)
+        for old in objects[3:]:
+            if old != binary.parent:
+                shutil.rmtree(old, ignore_errors=True)
+    _BUILT[build] = binary
+    return binary
+
+
+def _compile(build, digest, incdirs, sources, folder):
+    obj = folder / f"obj_{digest}"
+    scratch = folder / f"tmp_{digest}"
+    shutil.rmtree(scratch, ignore_errors=True)
+    command = ["verilator", *VERILATOR_FLAGS, "-Mdir", str(scratch), "-o", "Vhdfe_tb"]
+    command += [f"-G{name}={value}" for name, value in BUILDS[build].items()]
+    command += [f"-I{d}" for d in incdirs] + [f"-I{TB_DIR}"]
+    testbench = tb_files()
+    command += [str(testbench[0])] + [str(s) for s in sources] + [str(t) for t in testbench[1:]]
+    log = folder / f"build_{digest}.log"
+    with open(log, "w") as out:
+        result = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+    if result.returncode != 0 or not (scratch / "Vhdfe_tb").exists():
+        tail = "\n".join(log.read_text().splitlines()[-40:])
+        raise BuildError(f"verilator build {build} failed, see {log}\n{tail}")
+    shutil.rmtree(obj, ignore_errors=True)
+    scratch.rename(obj)
+
+
+@dataclass
+class Event:
+    cycle: int
+    time: int
+    accepted: list
+    dac: list
+    kind: str
+    fields: list
+
+
+@dataclass
+class SimResult:
+    passed: bool
+    errors: int
+    returncode: int
+    log: str
+    outdir: Path
+    files: dict = field(default_factory=dict)
+
+    def error_lines(self):
+        return [line for line in self.log.splitlines()
+                if line.startswith("ERROR") or "%Error" in line]
+
+    def summary(self):
+        if self.errors < 0:
+            return "no final TB line, the run ended with:\n" + "\n".join(
+                self.log.splitlines()[-15:])
+        status = "TB PASS" if self.passed else f"TB FAIL ({self.errors} errors)"
+        return "\n".join([status, *self.error_lines()[:20]])
+
+    def events(self, kind=None):
+        path = self.files.get("events")
+        if path is None or not path.exists():
+            return []
+        found = []
+        for line in path.read_text().splitlines():
+            words = line.split()
+            if len(words) < 5:
+                continue
+            event = Event(
+                cycle=int(words[0]),
+                time=int(words[1], 16),
+                accepted=[int(v) for v in words[2][4:].split(",")],
+                dac=[int(v) for v in words[3][4:].split(",")],
+                kind=words[4],
+                fields=words[5:],
+            )
+            if kind is None or event.kind == kind:
+                found.append(event)
+        return found
+
+    def dac_beats(self, ant):
+        path = self.files.get(f"dac{ant}")
+        if path is None or not path.exists():
+            return []
+        return [int(line, 16) for line in path.read_text().split()]
+
+    def accepted(self, ant):
+        """(index, time count) of every accepted sample."""
+        path = self.files.get(f"acc{ant}")
+        if path is None or not path.exists():
+            return []
+        pairs = []
+        for line in path.read_text().splitlines():
+            index, time = line.split()
+            pairs.append((int(index, 16), int(time, 16)))
+        return pairs
+
+
+def write_samples(path, samples):
+    """Writes a stimulus file from (tuser, 32-bit word) pairs."""
+    with open(path, "w") as out:
+        for user, word in samples:
+            out.write(f"{int(user)} {int(word) & 0xFFFFFFFF:08x}\n")
+
+
+def write_beats(path, beats):
+    with open(path, "w") as out:
+        for beat in beats:
+            out.write(f"{int(beat) & ((1 << 128) - 1):032x}\n")
+
+
+def read_beats(path):
+    return [int(line, 16) for line in Path(path).read_text().split()]
+
+
+def run(
+    outdir,
+    build="large",
+    test=None,
+    script=None,
+    seed=1,
+    stim=None,
+    obs=None,
+    dac=True,
+    acc=False,
+    events=True,
+    watchdog=None,
+    plusargs=(),
+    timeout=900,
+):
+    """Runs one test and returns a SimResult.
+
+    script is a path or a list of lines. stim maps an antenna to a stimulus
+    file, dac and acc are True for every antenna or a list of antennas.
+    """
+    binary = prepare(build)
+    outdir = Path(outdir)
+    outdir.mkdir(parents=True, exist_ok=True)
+    num_ant = BUILDS[build]["NUM_ANT"]
+    args = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{seed}", f"+SEED={seed}"]
+    files = {}
+    if test is not None:
+        args.append(f"+TEST={test}")
+    if script is not None:
+        if not isinstance(script, (str, Path)):
+            path = outdir / "script.txt"
+            path.write_text("\n".join(script) + "\n")
+            script = path
+        args.append(f"+SCRIPT={script}")
+    for ant, path in (stim or {}).items():
+        args.append(f"+STIM{ant}={path}")
+    if obs is not None:
+        args.append(f"+OBS={obs}")
+    for key, wanted in (("dac", dac), ("acc", acc)):
+        ants = range(num_ant) if wanted is True else (wanted or [])
+        for ant in ants:
+            files[f"{key}{ant}"] = outdir / f"{key}{ant}.txt"
+            args.append(f"+{key.upper()}{ant}={files[f'{key}{ant}']}")
+    if events:
+        files["events"] = outdir / "events.txt"
+        args.append(f"+EVENTS={files['events']}")
+    if watchdog is not None:
+        args.append(f"+WATCHDOG={watchdog}")
+    args += list(plusargs)
+    try:
+        result = subprocess.run(
+            args, cwd=outdir, capture_output=True, text=True, timeout=timeout
+        )
+        log = result.stdout + result.stderr
+        returncode = result.returncode
+    except subprocess.TimeoutExpired as expired:
+        log = (expired.stdout or b"").decode(errors="replace") + "\nERROR: run timed out"
+        returncode = -1
+    (outdir / "sim.log").write_text(log)
+    passed = returncode == 0 and re.search(r"^TB PASS$", log, re.M) is not None
+    found = re.search(r"^TB FAIL (\d+) errors$", log, re.M)
+    if passed:
+        errors = 0
+    elif found:
+        errors = int(found.group(1))
+    else:
+        errors = -1
+    return SimResult(passed, errors, returncode, log, outdir, files)
+
+
+def top_missing():
+    """Name of a missing top-level file, or None."""
+    if "HDFE_SIM_FILELIST" in os.environ:
+        return None
+    for path in (ROOT / "rtl" / "hdfe_top.v", ROOT / "rtl" / "hdfe.f"):
+        if not path.exists():
+            return path.name
+    return None
