@@ -1,0 +1,235 @@
+Fixed-point analysis of the transmit path
+=========================================
+
+The transmit path carries 16-bit samples with 15 fraction bits from the
+input to the DAC, and every stage widens its intermediates only where its
+arithmetic needs it. The widths were set by the method of "Design &
+Implementation of a Co-processor for Embedded, Real-time,
+Speaker-independent, Continuous Speech Recognition System-on-a-Chip",
+section 4.2.1.1 (Bit-precision Analysis for Fixed-point Computations). The
+range of every value is measured on a representative signal to fix its
+integer bits, and the fixed-point result of each stage is then compared
+with a floating-point computation of the same stage by the distribution of
+the difference. Unlike that work, every stage here rounds half up instead
+of truncating, because truncation would put a DC offset of half an LSB on
+the carrier.
+
+Both computations come from the reference model in ``dv/model``. The
+bit-exact classes follow ``doc/cfr.rst`` and ``doc/datapath.rst``, and each
+has a floating-point twin that uses the same stored constants (pulse taps,
+halfband coefficients, LUT entries, trim) but exact arithmetic, an exact
+reciprocal square root and no saturation. The tables below are printed by
+``dv/model/fixed_point.py``.
+
+Signal and settings
+-------------------
+
+The signal is one slot of the 100 MHz carrier at 368.64 Msps: 14 symbols
+of 256-QAM on 3,276 subcarriers at 30 kHz spacing, FFT size 12,288 with
+the normal and long cyclic prefixes, 184,320 samples, scaled to an RMS of
+0.2 of full scale. The settings are those the CFR was tuned to.
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - value
+   * - ``CFR1_THRESH``
+     - 7.8 dB above the input RMS (0x3ED7)
+   * - ``CFR2_THRESH``
+     - 7.3 dB above the input RMS (0x3B53)
+   * - pulse
+     - in-band spectrum of the carrier, Kaiser window with beta 6, 257
+       taps, h = 128
+   * - ``CLIP_CEIL``
+     - 7.3 dB above the input RMS (0x3B53)
+   * - predistorter
+     - 12 LUTs, index scale 2.0, the centre LUT with a gain rising by
+       0.15 over the table and smaller memory and cross terms
+   * - ``TRIM``
+     - 0.946 + 0.083j
+
+Measured ranges
+---------------
+
+Peaks are given in units of full scale (power for P and m). The bits
+needed include the sign bit of signed values, and the spare bits are the
+width in the design less the bits needed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - value
+     - format
+     - peak
+     - bits needed
+     - spare bits
+   * - input
+     - I, Q
+     - s16.15
+     - 0.6835
+     - 16
+     - 0
+   * - CFR stage 1
+     - P
+     - u32.30
+     - 0.4957
+     - 29
+     - 3
+   * - CFR stage 1
+     - E
+     - s16.15
+     - 0.2062
+     - 14
+     - 2
+   * - CFR stage 1
+     - S
+     - s21.15
+     - 0.2062
+     - 14
+     - 7
+   * - CFR stage 1
+     - output
+     - s16.15
+     - 0.4937
+     - 15
+     - 1
+   * - CFR stage 2
+     - P
+     - u32.30
+     - 0.2486
+     - 28
+     - 4
+   * - CFR stage 2
+     - E
+     - s16.15
+     - 0.0324
+     - 12
+     - 4
+   * - CFR stage 2
+     - S
+     - s21.15
+     - 0.0324
+     - 12
+     - 9
+   * - CFR stage 2
+     - output
+     - s16.15
+     - 0.4645
+     - 15
+     - 1
+   * - interpolator
+     - accumulator
+     - s32.30
+     - 0.4806
+     - 30
+     - 2
+   * - interpolator
+     - output
+     - s16.15
+     - 0.4807
+     - 15
+     - 1
+   * - polar clip
+     - m
+     - u32.30
+     - 0.2387
+     - 28
+     - 4
+   * - polar clip
+     - output
+     - s16.15
+     - 0.4634
+     - 15
+     - 1
+   * - actuator
+     - index
+     - u16.10
+     - 59.3242
+     - 16
+     - 0
+   * - actuator
+     - sum
+     - s37.29
+     - 0.5402
+     - 30
+     - 7
+   * - actuator
+     - output
+     - s16.15
+     - 0.5402
+     - 16
+     - 0
+   * - output
+     - trim sum
+     - s33.29
+     - 0.5133
+     - 30
+     - 3
+   * - output
+     - output
+     - s16.15
+     - 0.5133
+     - 16
+     - 0
+
+The spare bits of the CFR sums and the actuator sum cover the worst case
+of eight overlapping pulses and of twelve LUTs at full gain, which the
+OFDM signal does not reach. The index uses its whole width by design,
+because the index scale is chosen so that the clip ceiling falls near the
+top of the table.
+
+Error statistics
+----------------
+
+Each stage is fed with the fixed-point output of the stage before it, so
+that its own rounding is measured alone. The error is the fixed-point
+output less the floating-point output. Mean, RMS and peak of its magnitude
+are given in dB relative to the RMS of the floating-point output, over
+every sample after the first 2,000 input samples.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - mean (dB)
+     - RMS (dB)
+     - max (dB)
+   * - CFR stage 1
+     - -144.7
+     - -89.3
+     - -71.1
+   * - CFR stage 2
+     - -145.2
+     - -86.7
+     - -70.1
+   * - interpolator
+     - -144.5
+     - -87.1
+     - -79.3
+   * - polar clip
+     - -155.3
+     - -99.6
+     - -68.6
+   * - actuator
+     - -132.9
+     - -80.6
+     - -66.2
+   * - output
+     - -139.9
+     - -84.1
+     - -79.4
+   * - whole path
+     - -135.7
+     - -69.5
+     - -25.4
+
+One rounding of a 16-bit sample adds about -84 dB of noise at this signal
+level, and every stage stays within a few dB of that. The mean error lies
+50 dB or more below the RMS error in every stage, so no rounding is
+biased. In the whole path the two computations make their own peak
+decisions, and a peak found on one side and not on the other leaves one
+pulse of difference. This gives the large maximum of the whole path, while
+its RMS error stays below -69 dB, far under the error vector that the CFR
+itself adds.
