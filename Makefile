@@ -10,7 +10,7 @@ WAIVERS := rtl/lint_waivers.vlt
 LARGE := -GNUM_ANT=4 -GNUM_LUT=12 -GNUM_COEF=40 -GNUM_LANES=64
 SMALL := -GNUM_ANT=2 -GNUM_LUT=8 -GNUM_COEF=24 -GNUM_LANES=32
 
-.PHONY: all lint lint-large lint-small test elab mutants papr regs ci clean
+.PHONY: all lint lint-large lint-small test elab mutants papr aclr regs ci clean
 
 all: lint test elab
 
@@ -36,6 +36,9 @@ mutants:
 
 papr:
 	python3 dv/tests/measure_papr.py
+
+aclr:
+	python3 dv/model/pa_model.py
 
 regs:
 	python3 sw/gen_regs.py

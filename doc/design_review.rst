@@ -26,7 +26,7 @@ severity, the fix now in the design, and the test or run that covers it.
        flip of that antenna is in flight. A pulse bank is writable only
        when neither the active group nor the stage's working copy selects
        it and no generator reads it.
-     - pending
+     - ``test_path_dr.py::test_dr1_bank_writes_refused_in_flight``, ``test_dir_commit.py::test_dir_bank_writes_refused_in_flight``, bank refusals in ``test_unit_cfr.py`` and ``test_unit_dpd.py``. The bus writes hold the write channel busy through the flight, at 14 points or about 16 beats in 38 cycles, not in literally every cycle.
    * - DR-2
      - A flip lands shortly after a symbol start. The capture starts on that
        symbol, records the new bank and epoch, and then stores samples that
@@ -34,7 +34,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - high
      - A capture does not start while a token is in flight for its
        antenna, and an epoch change during a capture discards it.
-     - pending
+     - ``test_obs_top.py::test_flip_while_armed`` (flips 1 to 499 samples after a symbol start), ``hdfe_obs_check``
    * - DR-3
      - The builder releases its claim when it requests the flip. Before the
        flip lands, a bus write or a software commit changes the bank or
@@ -45,7 +45,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - The builder holds its claim until its flip passes the actuator or
        is refused. Engine flips carry the expected epoch and bank and are
        refused at landing when either has changed.
-     - pending
+     - The engine flip refusals on epoch and bank changes are covered by ``test_unit_commit.py``. The builder's claim is not built yet, so no test covers that part.
    * - DR-4
      - A path soft reset while a commit is in flight either leaves the
        engine waiting for a token that never comes, or leaves working
@@ -55,7 +55,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - The path reset keeps the active group, clears pending and in-flight
        state, increments the epoch, and the first sample after release
        carries a forced token and flip that reload every working copy.
-     - pending
+     - ``test_path_dr.py::test_dr4_soft_reset_in_flight`` (seven phases), ``test_dir_reset.py::test_dir_reset_during_commit`` (four phases), ``test_unit_commit.py``. The adaptation iteration part is not built yet.
    * - DR-5
      - A tag is armed and the timing unit then steps the time count past
        it or back to zero. The commit lands mid-symbol without a flag, or
@@ -63,7 +63,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - medium
      - Any time-count step other than +1 while a tag is armed rejects the
        tag with the reject flag.
-     - pending
+     - ``test_ctrl_commit.py::test_commit`` (tag at the lead and one inside it, forward and backward jumps, hold), ``test_unit_commit.py``
    * - DR-6
      - The engine flips to bank B while the shadow group still selects A.
        The next software commit of a trim value copies the whole group and
@@ -71,7 +71,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - high
      - The active LUT bank select is outside the settings group and
        changes only on a flip.
-     - pending
+     - ``test_path_dr.py::test_dr6_flip_then_plain_commit_keeps_bank``, ``test_dir_commit.py::test_dir_trim_commit_keeps_flipped_bank``
    * - DR-7
      - Software loads new tables into the idle bank for a carrier change,
        and a capture already in processing lets the builder overwrite that
@@ -80,7 +80,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - The LUT banks belong to software while adaptation is disabled and
        to the engine while it is enabled. The other writer gets SLVERR or
        is not started.
-     - pending
+     - SLVERR on LUT writes while the engine owns the banks in ``test_ctrl_axi.py``. Disabling in mid-iteration is not covered, because the engine is not built yet.
    * - DR-8
      - Fifteen 8 x 8 accumulator tiles waste lanes on the diagonal and need
        about 247,000 cycles against about 210,000 allowed.
@@ -88,14 +88,14 @@ severity, the fix now in the design, and the test or run that covers it.
      - Ten off-diagonal passes and three passes of packed diagonal
        triangles with per-lane operand tables: 13 passes, about 214,000
        cycles.
-     - not built yet
+     - none yet, because the accumulator is not built
    * - DR-9
      - The CFR delay line holds two samples in a 64-bit word, so the three
        sideband bits of each sample do not fit.
      - medium
      - The sideband bits run in a flop delay line of the same length
        beside the RAM.
-     - pending
+     - ``test_path_dr.py::test_dr9_commits_under_random_stalls``, sideband alignment under stalls in ``test_unit_cfr.py``
    * - DR-10
      - A stage loads its settings when the token enters it but uses the
        CFR threshold again many cycles later. A peak detected under the old
@@ -105,7 +105,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - Each setting is loaded when the token reaches the register that uses
        it, and the threshold, pulse bank and length of a detected peak
        travel with the peak to its generator.
-     - pending
+     - ``test_dir_cfr.py::test_dir_threshold_commit_after_peak`` (offsets 0 to 40), ``test_path_commits.py::test_threshold_raise_after_peak``
    * - DR-11
      - After an overpower shutdown, a path soft reset reloads the active
        group through the forced token, which still says unmuted, so the
@@ -115,7 +115,7 @@ severity, the fix now in the design, and the test or run that covers it.
        unmutes, and only a later commit with mute clear starts the unmute
        ramp. The fault latch of the overpower shutdown will be kept through
        a path reset.
-     - pending
+     - ``test_dir_reset.py::test_dir_reset_leaves_muted``, ``hdfe_out_check`` (a forced token never unmutes). The overpower part is not built yet.
    * - DR-12
      - Adaptation is enabled while a software commit with a flip is
        pending. The engine claims the bank that the commit will activate
@@ -123,7 +123,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - high
      - The engine becomes owner only when no software commit carrying a
        flip is pending or in flight.
-     - pending
+     - ``test_ctrl_commit.py::test_commit``, ``test_unit_commit.py``, ``hdfe_commit_check``
    * - DR-13
      - A pending software commit blocks a rollback flip, and when it lands
        it changes the epoch so that the rollback is refused as stale and the
@@ -133,7 +133,7 @@ severity, the fix now in the design, and the test or run that covers it.
        while a software commit is pending. Retrying a refused rollback with
        the current epoch and protecting the previous bank belong to the
        adaptation controller.
-     - pending
+     - The engine flip landing while a software commit is pending is covered by ``test_unit_commit.py``. The rollback retry is not built yet.
    * - DR-14
      - After diagonal loading, the pivot test cannot tell a rank-one capture
        (a constant-envelope tone) from a good one, so coefficients fitted
@@ -142,7 +142,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - The condition check factors the matrix in an orthogonal
        envelope-polynomial basis before loading and applies the pivot test
        there.
-     - not built yet
+     - none yet, because the solver is not built. The case is in the test plan in ``doc/verification.rst``.
    * - DR-15
      - The slot counter that indexes the downlink pattern starts at zero
        after a reset, whatever slot the radio is in, so uplink symbols can
@@ -151,4 +151,4 @@ severity, the fix now in the design, and the test or run that covers it.
      - The counter is aligned to a software-given time count of a pattern
        slot 0, keeps its alignment through the engine reset, and captures
        are blocked until it is aligned.
-     - pending
+     - ``test_obs_top.py::test_tdd_alignment`` (reset and engine reset in slot 2 of D D D S U), ``test_unit_obs.py``

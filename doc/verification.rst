@@ -72,9 +72,9 @@ are read back over the window where the specification allows a read.
    * - test
      - covers
    * - ``test_dir_bank_writes_refused_in_flight``
-     - bursts to both LUT banks and all four pulse banks, one beat a
-       cycle, from a flip landing until one sample before its token leaves,
-       and again for a commit without a flip. Every burst answers SLVERR,
+     - back-to-back bursts to both LUT banks and all four pulse banks from
+       a flip landing until one sample before its token leaves, and again
+       for a commit without a flip. Every burst answers SLVERR,
        the banks are unchanged afterwards, ``COMMIT_STATUS`` shows the
        flight up to the last sample and the inactive banks accept writes
        after it
@@ -208,7 +208,7 @@ Welch estimate (Hann window of 8192 points, half overlap). The carrier and
 the adjacent channels centred at -100 MHz and +100 MHz are each integrated
 over the occupied 98.28 MHz, and the worse adjacent channel is reported.
 
-.. list-table:: ACLR, ``python3 dv/model/pa_model.py``
+.. list-table:: ACLR, measured by ``make aclr``
    :header-rows: 1
 
    * - signal
