@@ -55,6 +55,51 @@ the unit against a calculation written from its document.
    * - register header
      - ``dv/tests/test_regs_header.py``
 
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - covers
+   * - ``test_ctrl_regs.py``
+     - reset values and access rules of every register, computed from the
+       tables of ``doc/interface.rst``, script landing and streams, the
+       cycle watchdog
+   * - ``test_ctrl_commit.py``
+     - the three landing modes, the tag lead (at the lead and one cycle
+       inside it), forward and backward time-count jumps and a hold with a
+       tag armed, busy refusal, cancel, the epoch, the flip bit and the
+       owner change of adaptation, with and without stream gaps
+   * - ``test_ctrl_irq.py``
+     - ``IRQ_STATUS``, ``IRQ_ENABLE``, ``irq``, W1C in the event cycle and
+       the ``TIME_LO`` latch
+   * - ``test_ctrl_axi.py``
+     - DECERR for every hole and bound, SLVERR for size, burst and partial
+       strobes, the worst-of-burst write response and LUT write ownership
+   * - ``test_ctrl_resets.py``
+     - the hardware reset, each path soft reset and the engine soft reset
+       in mid-traffic, with an APB and an AXI access right after each, and
+       the other antennas' DAC streams unchanged beat for beat
+   * - ``test_path_bitexact.py``
+     - every DAC beat against the model on random and OFDM stimulus on
+       several antennas at once, with gaps and backpressure, and no sample
+       lost or repeated across commits
+   * - ``test_path_commits.py``
+     - each landing mode seen at the DAC, every setting committed, pulse
+       swap, LUT flip on an even sample, peak cluster, threshold raise
+       after a peak, commits around the forced token
+   * - ``test_path_dr.py``
+     - DR-1, DR-4 (seven phases), DR-6 and DR-9 against the model
+   * - ``test_obs_top.py``
+     - captured x, u and y at three coarse delays, flips 1 to 499 samples
+       after a symbol start, every discard reason, round robin and settle,
+       TDD alignment after resets in slot 2, bus reads racing a capture
+   * - ``test_targets.py``
+     - PAPR and EVM of the RTL output on the 100 MHz 256-QAM signal
+       against the targets, and the RTL output equal to the model's
+
 Directed transmit-path tests
 ----------------------------
 

@@ -125,7 +125,7 @@ def prepare(build="large"):
         fcntl.flock(lock, fcntl.LOCK_EX)
         if not binary.exists():
             _compile(build, digest, incdirs, sources, folder)
-        # other sessions may still be about to start an older binary, so
+        # other test runs may still be about to start an older binary, so
         # the three newest are kept
         objects = sorted(folder.glob("obj_*"), key=lambda p: p.stat().st_mtime, reverse=True)
         for old in objects[3:]:
