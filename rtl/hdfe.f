@@ -4,6 +4,7 @@ rtl/hdfe_axi_window.v
 rtl/hdfe_axi_window_arb.v
 rtl/hdfe_axi_window_decode.v
 rtl/hdfe_axi_window_rd.v
+rtl/hdfe_axi_window_slots.v
 rtl/hdfe_axi_window_wr.v
 rtl/hdfe_cfr_delay.v
 rtl/hdfe_cfr_detect.v

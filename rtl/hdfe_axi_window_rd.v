@@ -42,79 +42,64 @@ module hdfe_axi_window_rd #(
   localparam RESP_W = 2;
 
   // address hold
-  reg                     hold_valid_reg;
-  reg                     hold_valid_next;
-  reg  [        ID_W-1:0] hold_id_reg;
-  reg  [        ID_W-1:0] hold_id_next;
-  reg  [      WORD_W-1:0] hold_addr_reg;
-  reg  [      WORD_W-1:0] hold_addr_next;
-  reg  [       LEN_W-1:0] hold_len_reg;
-  reg  [       LEN_W-1:0] hold_len_next;
-  reg                     hold_bad_reg;
-  reg                     hold_bad_next;
+  reg                   hold_valid_reg;
+  reg                   hold_valid_next;
+  reg  [      ID_W-1:0] hold_id_reg;
+  reg  [      ID_W-1:0] hold_id_next;
+  reg  [    WORD_W-1:0] hold_addr_reg;
+  reg  [    WORD_W-1:0] hold_addr_next;
+  reg  [     LEN_W-1:0] hold_len_reg;
+  reg  [     LEN_W-1:0] hold_len_next;
+  reg                   hold_bad_reg;
+  reg                   hold_bad_next;
 
   // burst in progress
-  reg                     burst_valid_reg;
-  reg                     burst_valid_next;
-  reg  [        ID_W-1:0] burst_id_reg;
-  reg  [        ID_W-1:0] burst_id_next;
-  reg  [      WORD_W-1:0] burst_addr_reg;
-  reg  [      WORD_W-1:0] burst_addr_next;
-  reg  [       LEN_W-1:0] burst_count_reg;
-  reg  [       LEN_W-1:0] burst_count_next;
-  reg                     burst_bad_reg;
-  reg                     burst_bad_next;
+  reg                   burst_valid_reg;
+  reg                   burst_valid_next;
+  reg  [      ID_W-1:0] burst_id_reg;
+  reg  [      ID_W-1:0] burst_id_next;
+  reg  [    WORD_W-1:0] burst_addr_reg;
+  reg  [    WORD_W-1:0] burst_addr_next;
+  reg  [     LEN_W-1:0] burst_count_reg;
+  reg  [     LEN_W-1:0] burst_count_next;
+  reg                   burst_bad_reg;
+  reg                   burst_bad_next;
 
   // target beat waiting for its port
-  reg                     beat_valid_reg;
-  reg                     beat_valid_next;
-  reg  [     NUM_TGT-1:0] beat_target_reg;
-  reg  [     NUM_TGT-1:0] beat_target_next;
-  reg  [  TGT_ADDR_W-1:0] beat_addr_reg;
-  reg  [  TGT_ADDR_W-1:0] beat_addr_next;
-  reg  [     NUM_TGT-1:0] last_target_reg;
-  reg  [     NUM_TGT-1:0] last_target_next;
+  reg                   beat_valid_reg;
+  reg                   beat_valid_next;
+  reg  [   NUM_TGT-1:0] beat_target_reg;
+  reg  [   NUM_TGT-1:0] beat_target_next;
+  reg  [TGT_ADDR_W-1:0] beat_addr_reg;
+  reg  [TGT_ADDR_W-1:0] beat_addr_next;
+  reg  [   NUM_TGT-1:0] last_target_reg;
+  reg  [   NUM_TGT-1:0] last_target_next;
 
-  // response slots, allocated in beat order
-  reg  [       SLOTS-1:0] slot_done_reg;
-  reg  [       SLOTS-1:0] slot_done_next;
-  reg  [SLOTS*RESP_W-1:0] slot_resp_reg;
-  reg  [SLOTS*RESP_W-1:0] slot_resp_next;
-  reg  [       SLOTS-1:0] slot_last_reg;
-  reg  [       SLOTS-1:0] slot_last_next;
-  reg  [  SLOTS*ID_W-1:0] slot_id_reg;
-  reg  [  SLOTS*ID_W-1:0] slot_id_next;
-  reg  [      SLOT_W-1:0] head_reg;
-  reg  [      SLOT_W-1:0] head_next;
-  reg  [      SLOT_W-1:0] tail_reg;
-  reg  [      SLOT_W-1:0] tail_next;
-  reg  [        SLOT_W:0] used_reg;
-  reg  [        SLOT_W:0] used_next;
-
-  // slots waiting for a target response, oldest first
-  reg  [SLOTS*SLOT_W-1:0] fill_slot_reg;
-  reg  [SLOTS*SLOT_W-1:0] fill_slot_next;
-  reg  [      SLOT_W-1:0] fill_head_reg;
-  reg  [      SLOT_W-1:0] fill_head_next;
-  reg  [      SLOT_W-1:0] fill_tail_reg;
-  reg  [      SLOT_W-1:0] fill_tail_next;
-  reg  [        SLOT_W:0] fill_count_reg;
-  reg  [        SLOT_W:0] fill_count_next;
+  // response slots
+  wire                  slot_room;
+  wire                  fill_empty;
+  wire                  fill_pop;
+  wire [    SLOT_W-1:0] fill_slot;
+  wire [    SLOT_W-1:0] head;
+  wire                  head_done;
+  wire [    RESP_W-1:0] head_resp;
+  wire                  head_last;
+  wire [      ID_W-1:0] head_id;
 
   // read data channel
-  reg                     rvalid_reg;
-  reg                     rvalid_next;
-  reg  [      RESP_W-1:0] rresp_reg;
-  reg  [      RESP_W-1:0] rresp_next;
-  reg                     rlast_reg;
-  reg                     rlast_next;
-  reg  [        ID_W-1:0] rid_reg;
-  reg  [        ID_W-1:0] rid_next;
+  reg                   rvalid_reg;
+  reg                   rvalid_next;
+  reg  [    RESP_W-1:0] rresp_reg;
+  reg  [    RESP_W-1:0] rresp_next;
+  reg                   rlast_reg;
+  reg                   rlast_next;
+  reg  [      ID_W-1:0] rid_reg;
+  reg  [      ID_W-1:0] rid_next;
 
   // beat decode
-  wire [     NUM_TGT-1:0] decode_target;
-  wire [  TGT_ADDR_W-1:0] decode_addr;
-  wire                    decode_hole;
+  wire [   NUM_TGT-1:0] decode_target;
+  wire [TGT_ADDR_W-1:0] decode_addr;
+  wire                  decode_hole;
 
   hdfe_axi_window_decode #(
       .NUM_ANT(NUM_ANT),
@@ -130,9 +115,7 @@ module hdfe_axi_window_rd #(
   wire ar_accept = s_axi_arvalid & s_axi_arready;
   wire beat_issue = beat_valid_reg & m_req_ready;
   wire beat_room = ~beat_valid_reg | m_req_ready;
-  wire slot_room = ~used_reg[SLOT_W];
   wire beat_error = burst_bad_reg | decode_hole;
-  wire fill_empty = fill_count_reg == 0;
 
   // issue to a new target only after the previous one has answered every request,
   // because the slots take one response a cycle
@@ -142,14 +125,38 @@ module hdfe_axi_window_rd #(
   wire burst_end = step & (burst_count_reg == 0);
   wire burst_load = hold_valid_reg & (~burst_valid_reg | burst_end);
   wire fill_push = step & ~beat_error;
-  wire fill_pop = m_rsp_valid & ~fill_empty;
-  wire [SLOT_W-1:0] fill_slot = fill_slot_reg[fill_head_reg*SLOT_W+:SLOT_W];
-  wire retire = slot_done_reg[head_reg] & (~rvalid_reg | s_axi_rready);
+  wire retire = head_done & (~rvalid_reg | s_axi_rready);
 
   wire [    RESP_W-1:0] step_resp =
       burst_bad_reg ? `HDFE_AXI_RESP_SLVERR :
       decode_hole ? `HDFE_AXI_RESP_DECERR : `HDFE_AXI_RESP_OKAY;
-  wire [RESP_W-1:0] fill_resp = m_rsp_err ? `HDFE_AXI_RESP_SLVERR : `HDFE_AXI_RESP_OKAY;
+
+  hdfe_axi_window_slots #(
+      .ID_W  (ID_W),
+      .SLOTS (SLOTS),
+      .SLOT_W(SLOT_W),
+      .RESP_W(RESP_W)
+  ) u_slots (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .alloc     (step),
+      .alloc_done(beat_error),
+      .alloc_resp(step_resp),
+      .alloc_last(burst_count_reg == 0),
+      .alloc_id  (burst_id_reg),
+      .rsp_valid (m_rsp_valid),
+      .rsp_err   (m_rsp_err),
+      .retire    (retire),
+      .room      (slot_room),
+      .fill_empty(fill_empty),
+      .fill_pop  (fill_pop),
+      .fill_slot (fill_slot),
+      .head      (head),
+      .head_done (head_done),
+      .head_resp (head_resp),
+      .head_last (head_last),
+      .head_id   (head_id)
+  );
 
   always @* begin
     hold_valid_next = hold_valid_reg;
@@ -204,54 +211,15 @@ module hdfe_axi_window_rd #(
   end
 
   always @* begin
-    slot_done_next = slot_done_reg;
-    slot_resp_next = slot_resp_reg;
-    slot_last_next = slot_last_reg;
-    slot_id_next = slot_id_reg;
-    head_next = head_reg;
-    tail_next = tail_reg;
-    if (step) begin
-      slot_done_next[tail_reg] = beat_error;
-      slot_resp_next[tail_reg*RESP_W+:RESP_W] = step_resp;
-      slot_last_next[tail_reg] = burst_count_reg == 0;
-      slot_id_next[tail_reg*ID_W+:ID_W] = burst_id_reg;
-      tail_next = tail_reg + 1'b1;
-    end
-    if (fill_pop) begin
-      slot_done_next[fill_slot] = 1'b1;
-      slot_resp_next[fill_slot*RESP_W+:RESP_W] = fill_resp;
-    end
-    if (retire) begin
-      slot_done_next[head_reg] = 1'b0;
-      head_next = head_reg + 1'b1;
-    end
-    used_next = used_reg + {{SLOT_W{1'b0}}, step} - {{SLOT_W{1'b0}}, retire};
-  end
-
-  always @* begin
-    fill_slot_next = fill_slot_reg;
-    fill_head_next = fill_head_reg;
-    fill_tail_next = fill_tail_reg;
-    if (fill_push) begin
-      fill_slot_next[fill_tail_reg*SLOT_W+:SLOT_W] = tail_reg;
-      fill_tail_next = fill_tail_reg + 1'b1;
-    end
-    if (fill_pop) begin
-      fill_head_next = fill_head_reg + 1'b1;
-    end
-    fill_count_next = fill_count_reg + {{SLOT_W{1'b0}}, fill_push} - {{SLOT_W{1'b0}}, fill_pop};
-  end
-
-  always @* begin
     rvalid_next = rvalid_reg;
     rresp_next = rresp_reg;
     rlast_next = rlast_reg;
     rid_next = rid_reg;
     if (retire) begin
       rvalid_next = 1'b1;
-      rresp_next = slot_resp_reg[head_reg*RESP_W+:RESP_W];
-      rlast_next = slot_last_reg[head_reg];
-      rid_next = slot_id_reg[head_reg*ID_W+:ID_W];
+      rresp_next = head_resp;
+      rlast_next = head_last;
+      rid_next = head_id;
     end else if (s_axi_rready) begin
       rvalid_next = 1'b0;
     end
@@ -264,26 +232,12 @@ module hdfe_axi_window_rd #(
       burst_valid_reg <= 1'b0;
       beat_valid_reg <= 1'b0;
       last_target_reg <= {NUM_TGT{1'b0}};
-      slot_done_reg <= {SLOTS{1'b0}};
-      head_reg <= {SLOT_W{1'b0}};
-      tail_reg <= {SLOT_W{1'b0}};
-      used_reg <= {(SLOT_W + 1) {1'b0}};
-      fill_head_reg <= {SLOT_W{1'b0}};
-      fill_tail_reg <= {SLOT_W{1'b0}};
-      fill_count_reg <= {(SLOT_W + 1) {1'b0}};
       rvalid_reg <= 1'b0;
     end else begin
       hold_valid_reg <= hold_valid_next;
       burst_valid_reg <= burst_valid_next;
       beat_valid_reg <= beat_valid_next;
       last_target_reg <= last_target_next;
-      slot_done_reg <= slot_done_next;
-      head_reg <= head_next;
-      tail_reg <= tail_next;
-      used_reg <= used_next;
-      fill_head_reg <= fill_head_next;
-      fill_tail_reg <= fill_tail_next;
-      fill_count_reg <= fill_count_next;
       rvalid_reg <= rvalid_next;
     end
   end
@@ -300,10 +254,6 @@ module hdfe_axi_window_rd #(
     burst_bad_reg <= burst_bad_next;
     beat_target_reg <= beat_target_next;
     beat_addr_reg <= beat_addr_next;
-    slot_resp_reg <= slot_resp_next;
-    slot_last_reg <= slot_last_next;
-    slot_id_reg <= slot_id_next;
-    fill_slot_reg <= fill_slot_next;
     rresp_reg <= rresp_next;
     rlast_reg <= rlast_next;
     rid_reg <= rid_next;
@@ -317,7 +267,7 @@ module hdfe_axi_window_rd #(
   ) u_data (
       .clk    (clk),
       .rd_en  (retire),
-      .rd_addr(head_reg),
+      .rd_addr(head),
       .rd_data(s_axi_rdata),
       .wr_en  (fill_pop),
       .wr_addr(fill_slot),

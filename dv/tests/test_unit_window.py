@@ -11,6 +11,7 @@ SOURCES = [
     "rtl/hdfe_ram_1r1w.v",
     "rtl/hdfe_axi_window_decode.v",
     "rtl/hdfe_axi_window_rd.v",
+    "rtl/hdfe_axi_window_slots.v",
     "rtl/hdfe_axi_window_wr.v",
     "rtl/hdfe_axi_window_arb.v",
     "rtl/hdfe_axi_window.v",
