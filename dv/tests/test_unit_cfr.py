@@ -423,6 +423,7 @@ def build(stage):
         if not (ROOT / source).exists():
             pytest.fail(f"{source} is missing, the unit test cannot run")
     obj = BUILD / f"obj_stage{stage}"
+    BUILD.mkdir(parents=True, exist_ok=True)
     command = [
         "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
         "--x-initial", "unique", "--x-assign", "unique",
