@@ -62,3 +62,52 @@ runs the mutant table. `.ci/run` installs the Python packages in
 `dv/requirements.txt` and runs lint, test, elab and mutants. Verilator,
 slang, Yosys and the OpenROAD flow's ASAP7 platform (for the macro views
 that `make elab` reads) must be on the machine.
+
+## Features that work
+
+- Four-antenna (large) and two-antenna (small) builds of one top, each
+  path taking one sample a clock with no bubbles and a fixed latency of
+  443 input samples, with stalls and input gaps counted.
+- Shadow and active settings groups with commits at a time tag, at the
+  next start of symbol or at the next accepted sample. Past tags and
+  time-count jumps are rejected and flagged, one commit may be pending or
+  in flight, and every commit is all or nothing on one sample.
+- LUT bank flips owned by software or by the (not yet built) adaptation
+  engine, with the engine's own request slot in the commit engine.
+- Two CFR stages with eight pulse generators each, double-buffered pulse
+  banks and a miss counter, a 23-tap halfband interpolator, a polar clip
+  that never exceeds its ceiling, and a 12-LUT (small build 8) actuator
+  with linear interpolation and leading and lagging cross terms.
+- Output trim, mute and unmute ramps, and egress with backpressure.
+- Round-robin observation with settle time, TDD pattern alignment, and
+  16,384-sample captures of x, u and y with tags and discard reasons.
+- APB4 register file and a 128-bit AXI4 window with the ownership rules of
+  `doc/interface.rst`.
+
+## Results
+
+| quantity | target | measured | make target |
+| --- | --- | --- | --- |
+| PAPR at 0.01% of the CCDF, 100 MHz 256-QAM OFDM, RTL output | 7.5 dB or less | 7.34 dB | `make papr` |
+| EVM after CFR, same signal | 3.5% or less | 2.77% | `make papr` |
+| ACLR of the testbench PA, uncorrected | near -32 dBc | -32.0 dBc | `make aclr` |
+
+PAPR and EVM are measured at the 737.28 Msps DAC output of the large
+build, on one slot of 14 symbols, and the RTL output matches the model
+bit for bit. No synthesis, timing or layout has been run, so no clock or
+area figure is claimed.
+
+## Known issues
+
+| issue | reason |
+| --- | --- |
+| The adaptation engine (alignment, accumulator, solver, LUT builder and controller) is not built. | Later work. The engine flip slot is built and held idle, and the solver rule for singular captures is in the specification. |
+| The overpower shutdown, power meters and CCDF counters are not built. | Later work. Their registers answer PSLVERR. |
+| Capture discard reason 2 (muted or ramping) cannot fire alone. | A mute lands with a commit, whose epoch change is reported first as reason 1. It becomes reachable with the overpower shutdown. |
+| The capture buffer does not yet refuse bus writes while processing runs. | There is no processing until the adaptation engine is built. |
+| No synthesis, static timing or layout has been run. | Not part of this release. Paths to check first: the observation start decision, which is combinational from the capture taps through the pattern lookup, the commit engine's time-jump compare into the landing, and the CFR output sum and saturation. |
+| The slot counter follows the slot strobe while the symbol index follows the samples at the tap. | A long stall or input gap near a slot edge can mislabel symbols for the observation schedule. |
+| The write mask of the 1R1W macro is tied high. | The PDK does not state its polarity or the read-during-write behaviour. |
+| The LUT bus port serves one request at a time, about 8 cycles a 16-byte write. | Loading is not throughput-critical. |
+| The DR-1 tests keep the bus busy through a token's flight but do not write in every single cycle. | The window refuses LUT beats at about 16 beats in 38 cycles. |
+| Engine flips are not exercised at the top level. | They need the adaptation engine. The commit engine's unit test covers them. |
