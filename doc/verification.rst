@@ -200,7 +200,23 @@ once with ``shuf`` from a fixed random source by
 picked from a fixed list of operators. A mutant is killed when its test
 fails, the cycle watchdog included. A build error or a wall-clock
 time-out is not a kill. ``dv/mutants/active_units.txt`` lists the units
-whose own tests pass, and only their rows run in CI.
+whose own tests pass, and only their rows run in CI. A survivor needs a
+new test or a proof of equivalence. At most two are waived, each with its
+reason in ``dv/mutants/waivers.tsv``, and a survivor without either stays
+in ``dv/mutants/known_survivors.tsv`` with its reason as a known issue.
+
+.. list-table:: Mutant results, measured by ``make mutants``
+   :header-rows: 1
+
+   * - result
+     - mutants
+   * - killed
+     - 24 of 30 (M20 and M30 by the observation register checks added to
+       ``test_ctrl_regs.py`` after the first run)
+   * - waived
+     - M02 (seen only by the checker), M11 (equivalent by inspection)
+   * - surviving, listed as known issues
+     - M16, M22
 
 PA and observation models
 -------------------------

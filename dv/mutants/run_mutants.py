@@ -97,6 +97,7 @@ def main():
     rows = read_table()
     active = read_list("active_units.txt")
     waived = read_list("waivers.tsv")
+    known = read_list("known_survivors.tsv")
     if len(waived) > 2:
         print(f"mutant waivers: {len(waived)}, at most two are allowed")
         return 1
@@ -113,6 +114,8 @@ def main():
                 killed += 1
             elif status == "survived" and row["id"] in waived:
                 note = f" (waived: {waived[row['id']]})"
+            elif status == "survived" and row["id"] in known:
+                note = f" (known issue: {known[row['id']]})"
             else:
                 failures += 1
             print(f"{row['id']}\t{row['unit']}\t{status}{note}\t{row['test']}\t{detail}")

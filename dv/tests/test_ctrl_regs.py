@@ -9,6 +9,11 @@ REG_TIME_HI = 0x0010
 REG_IRQ_STATUS = 0x0020
 REG_IRQ_ENABLE = 0x0024
 REG_IRQ_PENDING = 0x0028
+REG_OBS_SETTLE = 0x0404
+REG_TDD_CTRL = 0x0424
+REG_TDD_T0_LO = 0x0428
+REG_TDD_T0_HI = 0x042C
+REG_DL_PATTERN = 0x0500
 
 SHADOW = 0x000
 ACTIVE = 0x080
@@ -170,6 +175,18 @@ def test_access_rules(sim):
         script.r(ant_reg(ant, ADAPT_CTRL), 1, 1)
         script.w(ant_reg(ant, ADAPT_CTRL), 0)
         script.r(ant_reg(ant, ADAPT_CTRL), 0, 1)
+    for addr, pattern, mask in [(REG_OBS_SETTLE, 0x0000_1234, 0x0000_FFFF),
+                                (REG_TDD_CTRL, 0x0000_0015, 0x0000_003F),
+                                (REG_TDD_T0_LO, 0x89AB_CDEF, 0xFFFF_FFFF),
+                                (REG_TDD_T0_HI, 0x0123_4567, 0xFFFF_FFFF)]:
+        script.w(addr, pattern)
+        script.r(addr, pattern, mask)
+        script.w(addr, 0)
+    for slot in (0, 17, 39):
+        addr = REG_DL_PATTERN + 4 * slot
+        script.w(addr, 0x3FFF ^ slot)
+        script.r(addr, 0x3FFF ^ slot, 0x3FFF)
+        script.w(addr, 0)
     script.w(REG_IRQ_ENABLE, 0xFFFF_FFFF)
     script.r(REG_IRQ_ENABLE, irq_mask(params), irq_mask(params))
     script.w(REG_IRQ_ENABLE, 0)
