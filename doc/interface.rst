@@ -702,7 +702,9 @@ The first sample accepted after release carries a forced token with the
 flip bit, so every stage reloads its working copy from the active group
 before it processes that sample. The output stage leaves a path reset
 muted. The forced token never unmutes it: only a later commit that lands
-with ``OUT_CTRL`` mute clear starts the unmute ramp. The register file is
+with ``OUT_CTRL`` mute clear starts the unmute ramp. The overpower fault
+latch, once built, is kept through a path reset, so a reset never clears a
+shutdown. The register file is
 never reset by a soft reset, and an APB access in the first cycle after
 any reset ends completes normally.
 
