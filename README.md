@@ -112,4 +112,5 @@ area figure is claimed.
 | The DR-1 tests keep the bus busy through a token's flight but do not write in every single cycle. | The window refuses LUT beats at about 16 beats in 38 cycles. |
 | Mutants M16 and M22 survive their tests. | Each runs a loop one step past its end, which is believed to change nothing, but no equivalence proof has been run. They are listed in `dv/mutants/known_survivors.tsv` and do not fail `make mutants`. M02 and M11 are waived with their reasons in `dv/mutants/waivers.tsv`. |
 | `.ci/run` takes about 41 minutes on 8 cores (tests 12, mutants 24), over the half-hour aim. | Each mutant of a unit tested only at the top level rebuilds the whole testbench. |
+| Mutants M07 and M24 count as killed, but their tests fail only after about 10 minutes. | The failure may come from the unit test's wall-clock limit on the simulator rather than from a cycle watchdog, and a wall-clock time-out is not a kill. This has not been checked. |
 | Engine flips are not exercised at the top level. | They need the adaptation engine. The commit engine's unit test covers them. |
