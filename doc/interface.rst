@@ -254,13 +254,21 @@ Global registers
    * - 15:12
      - commit landed
    * - 19:16
-     - overpower shutdown (reserved until protection is built)
+     - overpower shutdown
+   * - 23:20
+     - power meter snapshot ready
    * - 24
      - capture done
    * - 25
      - capture discarded
    * - 26
-     - adaptation halted (reserved until adaptation is built)
+     - adaptation halted on any antenna
+   * - 27
+     - matrix ready (accumulation of a capture finished)
+   * - 28
+     - solver refused a matrix
+   * - 29
+     - rollback requested
 
 Bits for antennas beyond ``NUM_ANT`` and reserved bits read zero.
 ``irq`` is high while any ``IRQ_PENDING`` bit is set. An event in the same
@@ -345,11 +353,28 @@ Antenna a's block starts at 0x1000 + 0x400 a.
      - RO
      - actuator output samples saturated
 
+   * - 0x140 to 0x17C
+     - meters
+     - 
+     - power meter and overpower registers, see the output stage
+   * - 0x180 to 0x1BC
+     - ``COEF_MAP0`` to ``COEF_MAP15``
+     - RW
+     - coefficient table, one byte a coefficient, coefficient 4 w + i in
+       byte i of word w: 3:0 LUT k, 6:4 power p. Words beyond
+       ``NUM_COEF`` / 4 read zero and ignore writes. Writes answer
+       ``pslverr`` while the engine owns the antenna's LUT banks. Reset 0.
+   * - 0x1C0 to 0x1FC
+     - adaptation status
+     - RO
+     - see the adaptation engine registers
+   * - 0x200 to 0x23C
+     - CCDF
+     - 
+     - CCDF thresholds and counters, see the output stage
+
 Counters are 32 bits, saturate at the top and are cleared only by the
-hardware reset. The offsets 0x140 to 0x17C (power meters and CCDF
-counters), 0x180 to 0x1BC (coefficient table) and 0x1C0 to 0x1FC
-(adaptation status) are reserved for units that are not built yet and
-answer with ``pslverr``.
+hardware reset.
 
 Settings group
 ~~~~~~~~~~~~~~
@@ -492,8 +517,146 @@ Observation registers
 
 The discard reason codes are 1 epoch change, 2 antenna muted or
 ramping, 3 path stall, 4 observation gap, 5 symbol that is not downlink
-and 6 soft reset. The addresses 0x0800 to 0x0FFC are reserved for the
-adaptation engine and answer with ``pslverr``.
+and 6 soft reset.
+
+Adaptation engine registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine's global registers are at 0x0800 to 0x0FFC. Addresses in that
+range that are not listed answer with ``pslverr``. FP32 registers hold
+IEEE single-precision values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - fields
+   * - 0x0800
+     - ``ENG_CTRL``
+     - RW
+     - 0 matrix only: process every finished capture through alignment and
+       accumulation, then stop
+   * - 0x0804
+     - ``ADAPT_MU``
+     - RW
+     - 15:0 damping mu, unsigned, 15 fraction bits
+   * - 0x0808
+     - ``ADAPT_DELTA``
+     - RW
+     - diagonal loading delta, FP32
+   * - 0x080C
+     - ``ADAPT_PIVOT``
+     - RW
+     - smallest pivot as a fraction of the largest, FP32
+   * - 0x0810
+     - ``ADAPT_MARGIN``
+     - RW
+     - error power rise that causes a rollback, as a ratio, FP32
+   * - 0x0814
+     - ``ADAPT_CEIL``
+     - RW
+     - error power ceiling, FP32
+   * - 0x0818
+     - ``ADAPT_LIMITS``
+     - RW
+     - 3:0 consecutive rollbacks, 7:4 consecutive refusals, 31:16
+       saturations in one build
+   * - 0x081C
+     - ``ADAPT_MIN_E``
+     - RW
+     - smallest capture energy accepted, FP32
+   * - 0x0820
+     - ``ADAPT_MIN_N``
+     - RW
+     - 15:0 fewest valid samples accepted
+   * - 0x0840
+     - ``ENG_STATUS``
+     - RO
+     - 0 processing, 1 the memory holds a finished matrix, 5:4 antenna,
+       11:8 phase
+   * - 0x0844
+     - ``ENG_MAT_CYC``
+     - RO
+     - cycles from the end of the last processed capture to its matrix
+   * - 0x0848
+     - ``ENG_ACC_CYC``
+     - RO
+     - cycles of the last accumulation
+   * - 0x084C
+     - ``ENG_PASSES``
+     - RO
+     - passes of the last accumulation
+   * - 0x0850
+     - ``ALIGN_LAG``
+     - RO
+     - 7:0 integer lag, signed
+   * - 0x0854
+     - ``ALIGN_FRAC``
+     - RO
+     - fractional lag, FP32
+   * - 0x0858
+     - ``ALIGN_GAIN_I``
+     - RO
+     - complex gain, real part, FP32
+   * - 0x085C
+     - ``ALIGN_GAIN_Q``
+     - RO
+     - complex gain, imaginary part, FP32
+   * - 0x0860
+     - ``ALIGN_ERR``
+     - RO
+     - error power of the last aligned capture, FP32
+   * - 0x0864
+     - ``ALIGN_PEAK``
+     - RO
+     - largest abs(z)^2 of the last aligned capture, FP32
+   * - 0x0868
+     - ``ENG_VALID``
+     - RO
+     - valid samples of the last accumulation
+   * - 0x086C
+     - ``ENG_ABORTS``
+     - RO
+     - aborted processing runs
+
+The per-antenna adaptation status registers are at offsets 0x1C0 to
+0x1FC of the antenna's block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - fields
+   * - 0x1C0
+     - ``ADAPT_STAT``
+     - iteration state and halt reason
+   * - 0x1C4
+     - ``ADAPT_ITER``
+     - iterations that requested a flip
+   * - 0x1C8
+     - ``ADAPT_ERR``
+     - error power of the antenna's last evaluated capture, FP32
+   * - 0x1CC
+     - ``ADAPT_REFUSE``
+     - matrices refused by the solver
+   * - 0x1D0
+     - ``ADAPT_ROLLBK``
+     - rollbacks requested
+   * - 0x1D4
+     - ``ADAPT_LAT``
+     - cycles from the end of capture to the last flip request
+   * - 0x1D8
+     - ``ADAPT_LAT_MAX``
+     - largest value of ``ADAPT_LAT`` since the hardware reset
+   * - 0x1DC
+     - ``ADAPT_SAT``
+     - LUT entries saturated in the last build
+   * - 0x1E0
+     - ``ADAPT_STALE``
+     - results dropped because the epoch or live bank had changed
 
 Commits
 -------
@@ -579,10 +742,8 @@ iteration is aborted.
 Adaptation engine
 ~~~~~~~~~~~~~~~~~
 
-The adaptation engine (alignment, accumulator, solver, LUT builder and
-controller) is not built yet. Its engine flip slot in the commit engine is
-built and held idle. The engine must keep these rules, which the commit
-engine already enforces where they meet it:
+The adaptation engine is described in its own chapter. It keeps these
+rules, which the commit engine enforces where they meet it:
 
 * The builder claims the idle bank before writing it and holds the claim
   until its flip has passed the actuator or has been refused.
@@ -625,6 +786,11 @@ protocol requires.
      - pulse bank b of CFR stage s + 1 of antenna a, tap t at 4 t
    * - 0x200000 + 0x2000 a + 0x1000 b + 0x100 k
      - LUT k of bank b of antenna a, entry j at 4 j
+   * - 0x300000 to 0x301FFF
+     - matrix memory, entry e at 8 e (read only)
+   * - 0x302000 to 0x3021FF
+     - coefficients of the last accepted solve, coefficient c at 8 c (read
+       only)
 
 Every other address, an antenna beyond ``NUM_ANT`` and a LUT beyond
 ``NUM_LUT`` answer with DECERR. A burst with ``size`` other than 4 or
@@ -662,8 +828,11 @@ Ownership decides the remaining responses:
        selects the bank, no generator reads it and no token of the antenna
        is in flight
    * - capture buffer
-     - only while no capture is writing
+     - only while no capture is writing and no processing runs
      - only while no capture or processing runs
+   * - matrix and coefficients
+     - only while no processing runs
+     - never
 
 A refused beat answers SLVERR and changes nothing. While an antenna's
 path is in soft reset its LUT and pulse banks answer SLVERR, and while

@@ -207,6 +207,80 @@
 #define HDFE_OBS_DELAY_LSB 16
 #define HDFE_OBS_DELAY_W   10
 
+/* engine interrupt and protection status bits */
+#define HDFE_IRQ_METER_LSB 20
+#define HDFE_IRQ_MAT_READY 27
+#define HDFE_IRQ_SOLVE_REF 28
+#define HDFE_IRQ_ROLLBACK  29
+
+/* engine registers */
+#define HDFE_REG_ENG_BASE        0x0800u
+#define HDFE_REG_ENG_LAST        0x0FFCu
+#define HDFE_REG_ENG_CTRL        0x0800u
+#define HDFE_REG_ADAPT_MU        0x0804u
+#define HDFE_REG_ADAPT_DELTA     0x0808u
+#define HDFE_REG_ADAPT_PIVOT     0x080Cu
+#define HDFE_REG_ADAPT_MARGIN    0x0810u
+#define HDFE_REG_ADAPT_CEIL      0x0814u
+#define HDFE_REG_ADAPT_LIMITS    0x0818u
+#define HDFE_REG_ADAPT_MIN_E     0x081Cu
+#define HDFE_REG_ADAPT_MIN_N     0x0820u
+#define HDFE_REG_ENG_STATUS      0x0840u
+#define HDFE_REG_ENG_MAT_CYC     0x0844u
+#define HDFE_REG_ENG_ACC_CYC     0x0848u
+#define HDFE_REG_ENG_PASSES      0x084Cu
+#define HDFE_REG_ALIGN_LAG       0x0850u
+#define HDFE_REG_ALIGN_FRAC      0x0854u
+#define HDFE_REG_ALIGN_GAIN_I    0x0858u
+#define HDFE_REG_ALIGN_GAIN_Q    0x085Cu
+#define HDFE_REG_ALIGN_ERR       0x0860u
+#define HDFE_REG_ALIGN_PEAK      0x0864u
+#define HDFE_REG_ENG_VALID       0x0868u
+#define HDFE_REG_ENG_ABORTS      0x086Cu
+#define HDFE_ENG_MATRIX_ONLY_BIT 0
+
+/* per-antenna engine registers */
+#define HDFE_ANT_COEF_MAP      0x180u
+#define HDFE_ANT_COEF_LAST     0x1BCu
+#define HDFE_ANT_ADAPT_STAT    0x1C0u
+#define HDFE_ANT_ADAPT_ITER    0x1C4u
+#define HDFE_ANT_ADAPT_ERR     0x1C8u
+#define HDFE_ANT_ADAPT_REFUSE  0x1CCu
+#define HDFE_ANT_ADAPT_ROLLBK  0x1D0u
+#define HDFE_ANT_ADAPT_LAT     0x1D4u
+#define HDFE_ANT_ADAPT_LAT_MAX 0x1D8u
+#define HDFE_ANT_ADAPT_SAT     0x1DCu
+#define HDFE_ANT_ADAPT_STALE   0x1E0u
+#define HDFE_ANT_ADAPT_LAST    0x1FCu
+#define HDFE_COEF_LUT_W        4
+#define HDFE_COEF_POW_LSB      4
+#define HDFE_COEF_POW_W        3
+
+/* per-antenna protection and statistics registers */
+#define HDFE_ANT_METER_BASE 0x140u
+#define HDFE_ANT_METER_LAST 0x17Cu
+#define HDFE_ANT_CCDF_BASE  0x200u
+#define HDFE_ANT_CCDF_LAST  0x23Cu
+
+/* engine window map and formats */
+#define HDFE_WIN_MAT_BASE   0x300000u
+#define HDFE_WIN_COEF_BASE  0x302000u
+#define HDFE_WIN_ENG_SIZE   0x002200u
+#define HDFE_MAT_WORDS      1024
+#define HDFE_MAT_ADDR_W     11
+#define HDFE_COEF_WORDS     64
+#define HDFE_MAT_ENTRY_W    64
+#define HDFE_FP_W           32
+#define HDFE_Z_W            18
+#define HDFE_Z_FRAC         15
+#define HDFE_STREAM_SAMPLES 16256
+#define HDFE_STREAM_OFFSET  64
+#define HDFE_LAG_SPAN       64
+#define HDFE_CORR_SAMPLES   2048
+#define HDFE_CAP_RD_W       11
+#define HDFE_FP_ADD_LAT     4
+#define HDFE_FP_MUL_LAT     4
+
 /* address helpers */
 #define HDFE_ANT_ADDR(ant, off) \
     (HDFE_REG_ANT_BASE + (ant) * HDFE_REG_ANT_STRIDE + (off))

@@ -206,4 +206,74 @@
 `define HDFE_OBS_DELAY_LSB   16
 `define HDFE_OBS_DELAY_W     10
 
+// engine interrupt and protection status bits
+`define HDFE_IRQ_METER_LSB   20
+`define HDFE_IRQ_MAT_READY   27
+`define HDFE_IRQ_SOLVE_REF   28
+`define HDFE_IRQ_ROLLBACK    29
+// engine registers
+`define HDFE_REG_ENG_BASE    16'h0800
+`define HDFE_REG_ENG_LAST    16'h0ffc
+`define HDFE_REG_ENG_CTRL    16'h0800
+`define HDFE_REG_ADAPT_MU    16'h0804
+`define HDFE_REG_ADAPT_DELTA 16'h0808
+`define HDFE_REG_ADAPT_PIVOT 16'h080c
+`define HDFE_REG_ADAPT_MARGIN 16'h0810
+`define HDFE_REG_ADAPT_CEIL  16'h0814
+`define HDFE_REG_ADAPT_LIMITS 16'h0818
+`define HDFE_REG_ADAPT_MIN_E 16'h081c
+`define HDFE_REG_ADAPT_MIN_N 16'h0820
+`define HDFE_REG_ENG_STATUS  16'h0840
+`define HDFE_REG_ENG_MAT_CYC 16'h0844
+`define HDFE_REG_ENG_ACC_CYC 16'h0848
+`define HDFE_REG_ENG_PASSES  16'h084c
+`define HDFE_REG_ALIGN_LAG   16'h0850
+`define HDFE_REG_ALIGN_FRAC  16'h0854
+`define HDFE_REG_ALIGN_GAIN_I 16'h0858
+`define HDFE_REG_ALIGN_GAIN_Q 16'h085c
+`define HDFE_REG_ALIGN_ERR   16'h0860
+`define HDFE_REG_ALIGN_PEAK  16'h0864
+`define HDFE_REG_ENG_VALID   16'h0868
+`define HDFE_REG_ENG_ABORTS  16'h086c
+`define HDFE_ENG_MATRIX_ONLY_BIT 0
+// per-antenna engine registers
+`define HDFE_ANT_COEF_MAP    10'h180
+`define HDFE_ANT_COEF_LAST   10'h1bc
+`define HDFE_ANT_ADAPT_STAT  10'h1c0
+`define HDFE_ANT_ADAPT_ITER  10'h1c4
+`define HDFE_ANT_ADAPT_ERR   10'h1c8
+`define HDFE_ANT_ADAPT_REFUSE 10'h1cc
+`define HDFE_ANT_ADAPT_ROLLBK 10'h1d0
+`define HDFE_ANT_ADAPT_LAT   10'h1d4
+`define HDFE_ANT_ADAPT_LAT_MAX 10'h1d8
+`define HDFE_ANT_ADAPT_SAT   10'h1dc
+`define HDFE_ANT_ADAPT_STALE 10'h1e0
+`define HDFE_ANT_ADAPT_LAST  10'h1fc
+`define HDFE_COEF_LUT_W      4
+`define HDFE_COEF_POW_LSB    4
+`define HDFE_COEF_POW_W      3
+// per-antenna protection and statistics registers
+`define HDFE_ANT_METER_BASE  10'h140
+`define HDFE_ANT_METER_LAST  10'h17c
+`define HDFE_ANT_CCDF_BASE   10'h200
+`define HDFE_ANT_CCDF_LAST   10'h23c
+// engine window map and formats
+`define HDFE_WIN_MAT_BASE    24'h300000
+`define HDFE_WIN_COEF_BASE   24'h302000
+`define HDFE_WIN_ENG_SIZE    24'h002200
+`define HDFE_MAT_WORDS       1024
+`define HDFE_MAT_ADDR_W      11
+`define HDFE_COEF_WORDS      64
+`define HDFE_MAT_ENTRY_W     64
+`define HDFE_FP_W            32
+`define HDFE_Z_W             18
+`define HDFE_Z_FRAC          15
+`define HDFE_STREAM_SAMPLES  16256
+`define HDFE_STREAM_OFFSET   64
+`define HDFE_LAG_SPAN        64
+`define HDFE_CORR_SAMPLES    2048
+`define HDFE_CAP_RD_W        11
+`define HDFE_FP_ADD_LAT      4
+`define HDFE_FP_MUL_LAT      4
 `endif
+
