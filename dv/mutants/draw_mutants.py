@@ -108,7 +108,7 @@ def main():
     control = [row for row in rows if row[2] == "control"][: args.count // 2]
     data = [row for row in rows if row[2] == "data"][: args.count - len(control)]
 
-    next_id = len(existing) + 1
+    next_id = max((int(row[0][1:]) for row in existing), default=0) + 1
     with open(TABLE, "a" if existing else "w") as table:
         if not existing:
             table.write(HEADER)
@@ -117,7 +117,7 @@ def main():
             mutated = text.replace(old, new, 1)
             table.write(f"M{next_id:02d}\t{unit}\t{path}\t{number}\t{kind}\t{text}\t{mutated}\t{tests[path]}\n")
             next_id += 1
-    print(f"{next_id - 1 - len(existing)} rows added to {TABLE.relative_to(ROOT)}")
+    print(f"{len(control) + len(data)} rows added to {TABLE.relative_to(ROOT)}")
     return 0
 
 
