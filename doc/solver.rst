@@ -1,0 +1,308 @@
+Humenne-DFE solver
+==================
+
+``hdfe_solver`` turns the Gram matrix and cross vector in the matrix memory
+into the predistorter coefficients. It checks that the capture carries
+enough signal, tests the matrix for rank in an orthogonal basis, adds
+diagonal loading, factors the loaded matrix by a complex Cholesky
+decomposition and solves for w by substitution. Every step runs in IEEE
+single precision on pipelined units built from ``hdfe_fp_add`` and
+``hdfe_fp_mul``. The coefficients are written to the coefficient region
+only when the whole solve is accepted.
+
+The solver keeps its factor in its own working memory and only reads the
+matrix region, so software still reads the Gram matrix after a solve.
+
+FP32 units
+----------
+
+``hdfe_fp_add`` and ``hdfe_fp_mul`` take one operation a clock and never
+stall. A result leaves exactly ``HDFE_FP_ADD_LAT`` (4) or
+``HDFE_FP_MUL_LAT`` (4) cycles after its operands, with ``out_valid``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - result
+   * - finite operands, result in the normal range
+     - IEEE result, rounded to nearest even
+   * - subnormal operand
+     - taken as zero of the same sign
+   * - result below the smallest normal after rounding at subnormal
+       precision
+     - zero of the same sign
+   * - overflow
+     - infinity of the result's sign
+   * - any NaN operand, infinity minus infinity, zero times infinity
+     - 0x7FC00000
+   * - exact zero sum of operands of opposite sign
+     - +0
+
+A product whose exact value lies within half a subnormal step of the
+smallest normal rounds to 0x00800000, as an IEEE unit followed by a flush
+would give. Every result therefore equals the NumPy float32 result of the
+flushed operands with its subnormal results flushed and every NaN replaced
+by 0x7FC00000.
+
+The multiplier splits the 24-bit significands into 12-bit halves and forms
+four partial products in stage 1. Stage 2 adds the two middle products,
+stage 3 forms the 48-bit product, and stage 4 normalizes and rounds. The
+adder orders the operands by magnitude in stage 1, aligns the smaller one
+with guard, round and sticky bits in stage 2, adds in stage 3 and
+normalizes and rounds in stage 4.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - function
+   * - ``start``
+     - in
+     - one-cycle pulse while idle
+   * - ``abort``
+     - in
+     - one-cycle pulse, returns the solver to idle in the next cycle
+   * - ``done``
+     - out
+     - one-cycle pulse at the end of every solve that was not aborted
+   * - ``refused``, ``reason``
+     - out
+     - result of the last solve, valid with ``done`` and held until the
+       next ``start``
+   * - ``delta``, ``pivot``, ``min_energy``, ``min_valid``
+     - in
+     - ``ADAPT_DELTA``, ``ADAPT_PIVOT``, ``ADAPT_MIN_E`` and
+       ``ADAPT_MIN_N``, sampled with ``start``
+   * - ``mat_re``, ``mat_raddr``, ``mat_rdata``
+     - out, out, in
+     - matrix memory read, data in the next cycle
+   * - ``mat_we``, ``mat_waddr``, ``mat_wdata``
+     - out
+     - coefficient writes, entry c at address 1024 + c
+   * - ``cycles``
+     - out
+     - cycles from ``start`` to ``done`` of the last solve
+
+An accepted solve writes coefficients 0 to K - 1 in the last K cycles,
+and ``done`` is asserted with the last write. A refused solve writes
+nothing. Only the matrix region (addresses below 1024) is read. A
+``start`` while a solve runs is ignored, and the bound checker
+``hdfe_solver_check`` reports it as an error.
+
+Algorithm
+---------
+
+K is ``NUM_COEF`` (40 large, 24 small), G is the Gram matrix, b the cross
+vector and E and N the energy and term count of entry G_N + K. The
+solver runs these steps in order, and FP32 results follow this order of
+operations. A refusal ends the solve at once.
+
+#. Read E and N. A value that is not finite refuses with reason 4. N below
+   ``ADAPT_MIN_N`` refuses with reason 1, and E below ``ADAPT_MIN_E``
+   with reason 2.
+#. Form the trace t = (((0 + G[0][0]) + G[1][1]) + ...) + G[K-1][K-1] from
+   the real parts, in index order, and the thresholds
+   tau_i = ``ADAPT_PIVOT`` x G[i][i]. A trace that is not finite refuses
+   with reason 4, and a trace below ``ADAPT_MIN_E`` with reason 2.
+#. Form the load mu = (t x r_K) x ``ADAPT_DELTA``, where r_K is 1/K rounded
+   to FP32.
+#. Check factorization of G (below). A failing pivot refuses with
+   reason 3.
+#. Solve factorization of the augmented matrix [G + mu I | b]. The
+   diagonal entries are loaded as G[i][i] + mu with one rounding. Column K
+   of the factor is the forward solution y, with R^H y = b.
+#. Back substitution, for j = K - 1 down to 0: w_j = r_j y_j, then
+   y_i = y_i - R[i][j] w_j for i = 0 to j - 1.
+#. Refuse with reason 4 if any value formed in steps 4 to 6 was not
+   finite. Otherwise write w and report acceptance.
+
+Both factorizations run the same right-looking schedule on the upper
+triangle W, for i = 0 to K - 1:
+
+#. Take the pivot d_i = Re W[i][i] and test it (below).
+#. r_i = 1 / sqrt(d_i) from the reciprocal square root.
+#. Scale row i: R[i][l] = r_i x W[i][l] for l >= i, each part rounded
+   once.
+#. Update the trailing rows, row by row and left to right:
+   W[j][l] = W[j][l] - conj(R[i][j]) R[i][l] for i < j <= l.
+
+Every complex multiply-subtract c - conj(a) b, and c - a b in the back
+substitution, forms the four real products, then the real part
+a_r b_r + a_i b_i (or a_r b_r - a_i b_i) and the imaginary part
+a_r b_i - a_i b_r (or a_r b_i + a_i b_r), each rounded, and then
+subtracts each part from c with one more rounding.
+
+The reciprocal square root of a pivot x takes a seed from a 128-entry
+table indexed by the parity of the unbiased exponent and the top six
+mantissa bits. The seed has eight mantissa bits and is accurate to about
+1%. Two Newton steps follow, each as t = h y, t = t y, t = 1.5 - t,
+y = y t, with h = x / 2 formed exactly by decrementing the exponent. In
+this order no intermediate value leaves the normal range for any x from
+2^-125 to the largest finite value. The result is within two units in the
+last place.
+
+Condition check
+---------------
+
+The check works in the basis of the normalized envelope-polynomial
+functions phi_c / ||phi_c||, whose Gram matrix is the Jacobi-scaled
+A = D G D with D = diag(G[i][i]^-1/2). The Cholesky factorization of A is
+the Gram-Schmidt orthogonalization of these functions in coefficient
+order, and its pivot p_i is the squared norm of the part of normalized
+phi_i that is orthogonal to phi_0 to phi_(i-1). The first pivot is 1 and
+no pivot exceeds 1, so 1 is the largest and the test compares every p_i
+with the fraction ``ADAPT_PIVOT`` of it.
+
+The solver factors G itself, whose pivots are d_i = G[i][i] p_i, and
+makes the test without a division. Pivot i passes when
+
+* d_i is finite (otherwise reason 4),
+* d_i is positive and at least 2^-125 (otherwise reason 3),
+* d_i >= tau_i = ``ADAPT_PIVOT`` x G[i][i] (otherwise reason 3).
+
+The pivots of the solve factorization must also be finite, positive and
+at least 2^-125, and a failure there refuses with reason 4. Loading is
+applied only in the solve factorization, so the check sees the capture
+as it is.
+
+A constant-envelope tone makes abs(w[e]) a constant A, so the functions of
+one LUT at powers p are A^p w[m] and share one direction. The second
+power function of the first LUT then has a pivot of zero, or a few times
+1e-8 after FP32 rounding, and the matrix is refused as singular for any
+``ADAPT_PIVOT`` of 1e-6 or more. The smallest scaled pivots of the
+random test matrices are between 2e-4 and 1.3e-3 for K = 40 and between
+2.9e-3 and 8.3e-3 for K = 24.
+
+Refusal reasons
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``reason``
+     - meaning
+   * - 0
+     - accepted, coefficients written
+   * - 1
+     - too few terms, N < ``ADAPT_MIN_N``
+   * - 2
+     - empty capture, E < ``ADAPT_MIN_E`` or trace < ``ADAPT_MIN_E``
+   * - 3
+     - singular, a pivot of the check factorization failed
+   * - 4
+     - a value that is not finite in the input entries or anywhere in the
+       solve, or an unusable pivot of the solve factorization
+
+The comparisons are FP32 comparisons, and N is compared with
+``ADAPT_MIN_N`` converted exactly to FP32.
+
+Accuracy
+--------
+
+The reference is w_ref from ``numpy.linalg.lstsq`` in float64 of the basis
+matrix stacked over sqrt(mu) I against u stacked over zeros, with mu
+computed in float64 from the FP32 matrix image. With kappa the 2-norm
+condition number of the Jacobi-scaled loaded matrix D (G + mu I) D, the
+relative error norm(w - w_ref) / norm(w_ref) is below 1e-6 kappa, which is
+below 1e-3 for kappa up to 1,000. The bound covers the rounding of the
+accumulated matrix to FP32 as well as the solve. The table gives the
+ranges over the five random matrices of each case in
+``dv/tests/test_unit_solver.py``, where the largest ratio of error to
+kappa is 2.6e-7.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - kappa
+     - relative error
+   * - K = 40, no loading
+     - 7.7e4 to 5.7e5
+     - 6e-3 to 2.8e-2
+   * - K = 40, ``ADAPT_DELTA`` 1e-3
+     - 650 to 1,320
+     - 1.4e-5 to 4.1e-5
+   * - K = 40, ``ADAPT_DELTA`` 1e-2
+     - 120 to 270
+     - 2.4e-6 to 1.1e-5
+   * - K = 24, no loading
+     - 4.8e3 to 1.8e4
+     - 1.9e-4 to 4e-4
+   * - K = 24, ``ADAPT_DELTA`` 1e-3
+     - 460 to 670
+     - 9.1e-6 to 6.2e-5
+   * - K = 24, ``ADAPT_DELTA`` 1e-2
+     - 84 to 120
+     - 1.7e-6 to 7.7e-6
+
+Cycles
+------
+
+An accepted solve takes a fixed number of cycles, whatever the data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - K = 40
+     - K = 24
+   * - multiply-subtract operations, check factorization
+     - 12,300
+     - 2,900
+   * - multiply-subtract operations, solve factorization and
+       substitution
+     - 14,020
+     - 3,548
+   * - cycles from ``start`` to ``done``
+     - 33,735
+     - 10,903
+
+One multiply-subtract issues a cycle. The remaining cycles go to the
+trace, the reciprocal square root of each pivot and the pipeline drain at
+the end of each row step and each substitution column. In the large build
+the path from the end of capture to the flip request is about
+214,000 + 30,000 + 33,735 + 12,000 = 289,735 cycles (accumulation,
+alignment, solve and LUT build), against 368,640 cycles in one
+millisecond.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``hdfe_solver``
+     - sequence, address counters, trace and load unit, tests, operand
+       selection, row buffer (K + 1 entries), thresholds and pivot
+       reciprocals in flops
+   * - ``hdfe_solver_cmac``
+     - complex multiply-subtract, four multipliers and four adders, 12
+       cycles
+   * - ``hdfe_solver_rsqrt``
+     - seed table and Newton steps on one multiplier and one adder
+   * - ``hdfe_solver_mem``
+     - working memory of K (K + 1) / 2 + K entries of 64 bits in banks of
+       128 (seven 1R1W 128 x 64 macros for K = 40, three for K = 24)
+
+A memory read, an operand register and the 12-cycle multiply-subtract
+make a 14-cycle loop from the read of an entry to the write of its
+update. Within a row step every entry is updated once, and each step
+waits for the pipeline to drain before it reads the next pivot, so no
+entry is read before its last update is written.
+
+Abort and reset
+---------------
+
+``abort`` or the engine reset empties the pipelines and returns the
+solver to idle in the next cycle, with no ``done``. Entries already in
+the working memory are never reused, because every solve loads the
+working memory again. An abort during the last K cycles of an accepted
+solve stops the coefficient writes, so the coefficient region then holds
+new coefficients below some index and old ones above it.

@@ -1,0 +1,442 @@
+import fcntl
+import hashlib
+import shutil
+import subprocess
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+ROOT = Path(__file__).resolve().parents[2]
+BUILD = ROOT / "build" / "solver" / "unit"
+
+RTL = [
+    "rtl/hdfe_fp_add.v",
+    "rtl/hdfe_fp_mul.v",
+    "rtl/hdfe_ram_1r1w.v",
+    "rtl/hdfe_solver_cmac.v",
+    "rtl/hdfe_solver_dp.v",
+    "rtl/hdfe_solver_mem.v",
+    "rtl/hdfe_solver_rsqrt.v",
+    "rtl/hdfe_solver.v",
+    "rtl/check/hdfe_solver_check.sv",
+    "dv/unit/solver/tb_solver.sv",
+]
+
+RSQRT_RTL = [
+    "rtl/hdfe_fp_add.v",
+    "rtl/hdfe_fp_mul.v",
+    "rtl/hdfe_solver_rsqrt.v",
+    "dv/unit/solver/tb_rsqrt.sv",
+]
+
+PASS_LINE = "TB_SOLVER PASS"
+MAT_WORDS = 1024
+COEF_WORDS = 64
+MARK = 0x5A5A5A5AA5A5A5A5
+TERMS = 4000
+DELTA = 1e-3
+PIVOT = 1e-6
+MIN_ENERGY = 1e-6
+MIN_VALID = 1000
+CYCLE_BUDGET = {40: 40000, 24: 40000}
+
+REFUSE_FEW = 1
+REFUSE_EMPTY = 2
+REFUSE_SINGULAR = 3
+REFUSE_NONFINITE = 4
+
+
+def f32_bits(value):
+    return int(np.float32(value).view(np.uint32))
+
+
+def powers_per_lut(num_coef):
+    return 4 if num_coef == 40 else 3
+
+
+def basis(z, num_coef, rng):
+    """Envelope-power basis w[m] |w[e]|^p over an eight-tap window, as the accumulator builds it."""
+    powers = powers_per_lut(num_coef)
+    window = np.stack([np.roll(z, j) for j in range(8)])
+    pairs = [(m, e) for m in range(8) for e in range(8) if (m, e) != (4, 4)]
+    order = rng.permutation(len(pairs))
+    taps = [(4, 4)] + [pairs[index] for index in order[:num_coef // powers - 1]]
+    columns = []
+    plain = set()
+    for m, e in taps:
+        # power 0 does not depend on e, so each m takes it once
+        first = 1 if m in plain else 0
+        plain.add(m)
+        for p in range(first, first + powers):
+            columns.append(window[m] * np.abs(window[e]) ** p)
+    return np.stack(columns, axis=1)[7:]
+
+
+def ofdm_like(rng, length, rms=0.2):
+    z = (rng.standard_normal(length) + 1j * rng.standard_normal(length)) * rms / np.sqrt(2)
+    return z
+
+
+def image(phi, target, terms=None, energy=None):
+    """Matrix memory image in the layout of the adaptation chapter, coefficient region marked."""
+    num_coef = phi.shape[1]
+    gram = phi.conj().T @ phi
+    cross = phi.conj().T @ target
+    gram_n = num_coef * (num_coef + 1) // 2
+    words = [0] * (MAT_WORDS + COEF_WORDS)
+    for j in range(num_coef):
+        for i in range(j + 1):
+            words[j * (j + 1) // 2 + i] = complex(gram[i, j])
+    for i in range(num_coef):
+        words[gram_n + i] = complex(cross[i])
+    if energy is None:
+        energy = float(np.sum(np.abs(target) ** 2))
+    if terms is None:
+        terms = len(target)
+    words[gram_n + num_coef] = complex(energy, terms)
+    bits = []
+    for index, value in enumerate(words):
+        if index >= MAT_WORDS:
+            bits.append(MARK)
+        else:
+            value = complex(value)
+            bits.append((f32_bits(value.imag) << 32) | f32_bits(value.real))
+    return bits
+
+
+def gram_from_image(bits, num_coef):
+    """Gram matrix and cross vector as the solver sees them, in float64."""
+    def value(word):
+        re = np.uint32(word & 0xFFFFFFFF).view(np.float32)
+        im = np.uint32(word >> 32).view(np.float32)
+        return complex(float(re), float(im))
+    gram = np.zeros((num_coef, num_coef), dtype=complex)
+    for j in range(num_coef):
+        for i in range(j + 1):
+            gram[i, j] = value(bits[j * (j + 1) // 2 + i])
+            gram[j, i] = np.conj(gram[i, j])
+    gram_n = num_coef * (num_coef + 1) // 2
+    cross = np.array([value(bits[gram_n + i]) for i in range(num_coef)])
+    return gram, cross
+
+
+def build_once(command, obj, sources):
+    """Build under a lock, and skip the build when its inputs have not changed."""
+    digest = hashlib.sha256(" ".join(command).encode())
+    for path in sources:
+        digest.update((ROOT / path).read_bytes())
+    for path in sorted((ROOT / "rtl" / "include").glob("*.vh")):
+        digest.update(path.read_bytes())
+    stamp = Path(str(obj) + ".stamp")
+    obj.parent.mkdir(parents=True, exist_ok=True)
+    with open(str(obj) + ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        try:
+            if stamp.exists() and stamp.read_text() == digest.hexdigest():
+                return
+            stamp.unlink(missing_ok=True)
+            result = subprocess.run(command, cwd=obj.parent, capture_output=True, text=True)
+            assert result.returncode == 0, result.stdout[-4000:] + result.stderr[-4000:]
+            stamp.write_text(digest.hexdigest())
+        finally:
+            fcntl.flock(lock, fcntl.LOCK_UN)
+
+
+@pytest.fixture(scope="module", params=[40, 24], ids=["large", "small"])
+def simulator(request):
+    if shutil.which("verilator") is None:
+        pytest.fail("verilator is not on PATH")
+    num_coef = request.param
+    obj = BUILD / f"obj_k{num_coef}"
+    BUILD.mkdir(parents=True, exist_ok=True)
+    command = [
+        "verilator", "--binary", "--timing", "--assert",
+        "--x-initial", "unique", "--x-assign", "unique",
+        "-Wno-fatal", "-Wno-lint", "-Wno-style",
+        f"-I{ROOT / 'rtl' / 'include'}",
+        f"-DTB_NUM_COEF={num_coef}",
+        "--top-module", "tb_solver",
+        "-Mdir", str(obj),
+        "-o", "tb_solver",
+        "-j", "2", "--build-jobs", "2",
+    ] + [str(ROOT / path) for path in RTL]
+    build_once(command, obj, RTL)
+    return num_coef, obj / "tb_solver"
+
+
+def run(binary, name, bits, seed=1, delta=DELTA, pivot=PIVOT, min_energy=MIN_ENERGY,
+        min_valid=MIN_VALID, abort_at=0, reset_instead=0):
+    directory = BUILD / name
+    directory.mkdir(parents=True, exist_ok=True)
+    (directory / "mem.hex").write_text("".join(f"{word:016x}\n" for word in bits))
+    command = [
+        str(binary), f"+dir={directory}",
+        f"+delta={f32_bits(delta):08x}", f"+pivot={f32_bits(pivot):08x}",
+        f"+min_energy={f32_bits(min_energy):08x}", f"+min_valid={min_valid}",
+        f"+abort_at={abort_at}", f"+reset_instead={reset_instead}",
+        f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
+    ]
+    result = subprocess.run(command, cwd=directory, capture_output=True, text=True, timeout=900)
+    log = result.stdout + result.stderr
+    (directory / "run.log").write_text(log)
+    assert result.returncode == 0, log[-4000:]
+    assert "Assertion failed" not in log, log[-4000:]
+    assert PASS_LINE in log, log[-4000:]
+    refused, reason, cycles, writes = (int(x) for x in (directory / "status.txt").read_text().split())
+    out = [int(line, 16) for line in (directory / "out.hex").read_text().split()
+           if not line.startswith("//")]
+    return refused, reason, cycles, writes, out
+
+
+def coefficients(out, num_coef):
+    words = out[MAT_WORDS:MAT_WORDS + num_coef]
+    re = np.array([w & 0xFFFFFFFF for w in words], dtype=np.uint32).view(np.float32)
+    im = np.array([w >> 32 for w in words], dtype=np.uint32).view(np.float32)
+    return re.astype(float) + 1j * im.astype(float)
+
+
+def reference(phi, target, bits, num_coef, delta):
+    """lstsq of the basis, with diagonal loading as extra rows when delta is not zero."""
+    gram, _ = gram_from_image(bits, num_coef)
+    mu = delta * np.trace(gram).real / num_coef
+    if mu == 0.0:
+        return np.linalg.lstsq(phi, target, rcond=None)[0], gram
+    rows = np.vstack([phi, np.sqrt(mu) * np.eye(num_coef)])
+    rhs = np.concatenate([target, np.zeros(num_coef)])
+    return np.linalg.lstsq(rows, rhs, rcond=None)[0], gram + mu * np.eye(num_coef)
+
+
+def check_untouched(bits, out, num_coef):
+    assert out[:MAT_WORDS] == bits[:MAT_WORDS], "the matrix region changed"
+    assert all(w == MARK for w in out[MAT_WORDS:]), "a refused solve wrote coefficients"
+
+
+def check_accepted(bits, out, num_coef):
+    assert out[:MAT_WORDS] == bits[:MAT_WORDS], "the matrix region changed"
+    assert all(w == MARK for w in out[MAT_WORDS + num_coef:]), "write past the last coefficient"
+
+
+def problem(rng, num_coef, noise=1e-3):
+    z = ofdm_like(rng, TERMS + 7)
+    phi = basis(z, num_coef, rng)
+    w_true = (rng.standard_normal(num_coef) + 1j * rng.standard_normal(num_coef)) * 0.05
+    w_true[0] = 1.0
+    target = phi @ w_true + noise * (rng.standard_normal(TERMS) + 1j * rng.standard_normal(TERMS))
+    return phi, target
+
+
+@pytest.mark.parametrize("seed", [1, 2, 3, 4, 5])
+@pytest.mark.parametrize("delta", [0.0, DELTA, 10 * DELTA], ids=["unloaded", "loaded", "heavy"])
+def test_solver_random(simulator, seed, delta):
+    num_coef, binary = simulator
+    rng = np.random.default_rng(seed)
+    phi, target = problem(rng, num_coef)
+    bits = image(phi, target)
+    refused, reason, cycles, writes, out = run(
+        binary, f"k{num_coef}_random{seed}_{delta}", bits, seed=seed, delta=delta)
+    assert (refused, reason) == (0, 0)
+    assert writes == num_coef
+    check_accepted(bits, out, num_coef)
+    w = coefficients(out, num_coef)
+    check_solution(phi, target, bits, num_coef, delta, w, f"seed={seed} cycles={cycles}")
+    assert cycles <= CYCLE_BUDGET[num_coef]
+
+
+def scaled_condition(matrix):
+    scale = 1.0 / np.sqrt(np.diag(matrix).real)
+    return np.linalg.cond(matrix * np.outer(scale, scale))
+
+
+def scaled_pivots(gram):
+    scale = 1.0 / np.sqrt(np.diag(gram).real)
+    factor = np.linalg.cholesky(gram * np.outer(scale, scale))
+    return np.diag(factor).real ** 2
+
+
+def check_solution(phi, target, bits, num_coef, delta, w, label):
+    """Relative error against lstsq within 1e-6 times the scaled condition number of the loaded matrix."""
+    w_ref, loaded = reference(phi, target, bits, num_coef, delta)
+    error = np.linalg.norm(w - w_ref) / np.linalg.norm(w_ref)
+    condition = scaled_condition(loaded)
+    bound = 1e-6 * condition
+    print(f"K={num_coef} delta={delta} {label} scaled condition={condition:.3g} error={error:.3g}")
+    assert error < bound, f"relative error {error:.3g}, scaled condition {condition:.3g}"
+
+
+def test_solver_pivot_threshold(simulator):
+    num_coef, binary = simulator
+    rng = np.random.default_rng(11)
+    phi, target = problem(rng, num_coef)
+    bits = image(phi, target)
+    gram, _ = gram_from_image(bits, num_coef)
+    smallest = scaled_pivots(gram).min()
+    refused, reason, _, writes, out = run(binary, f"k{num_coef}_pivot_high", bits, pivot=2.0 * smallest)
+    assert (refused, reason, writes) == (1, REFUSE_SINGULAR, 0)
+    check_untouched(bits, out, num_coef)
+    refused, reason, _, writes, out = run(binary, f"k{num_coef}_pivot_low", bits, pivot=0.5 * smallest)
+    assert (refused, reason, writes) == (0, 0, num_coef)
+    check_solution(phi, target, bits, num_coef, DELTA, coefficients(out, num_coef), "pivot")
+
+
+def test_solver_collinear(simulator):
+    num_coef, binary = simulator
+    rng = np.random.default_rng(12)
+    phi, target = problem(rng, num_coef)
+    phi[:, 5] = phi[:, 2] * (1 + 1e-5j) + 1e-6 * phi[:, 7]
+    bits = image(phi, target)
+    refused, reason, _, writes, out = run(binary, f"k{num_coef}_collinear", bits)
+    assert (refused, reason, writes) == (1, REFUSE_SINGULAR, 0)
+    check_untouched(bits, out, num_coef)
+
+
+@pytest.mark.parametrize("amplitude", [0.2, 1.0])
+def test_solver_tone(simulator, amplitude):
+    """A constant-envelope tone gives each LUT's power columns one direction."""
+    num_coef, binary = simulator
+    rng = np.random.default_rng(13)
+    time = np.arange(TERMS + 7)
+    z = amplitude * np.exp(2j * np.pi * 0.0123 * time)
+    phi = basis(z, num_coef, rng)
+    target = 0.9 * phi[:, 0] + 0.01 * phi[:, 1]
+    bits = image(phi, target)
+    refused, reason, _, writes, out = run(binary, f"k{num_coef}_tone{amplitude}", bits, delta=0.01)
+    assert (refused, reason, writes) == (1, REFUSE_SINGULAR, 0)
+    check_untouched(bits, out, num_coef)
+
+
+def test_solver_zero(simulator):
+    num_coef, binary = simulator
+    phi = np.zeros((TERMS, num_coef), dtype=complex)
+    bits = image(phi, np.zeros(TERMS, dtype=complex))
+    refused, reason, _, writes, out = run(binary, f"k{num_coef}_zero", bits)
+    assert (refused, reason, writes) == (1, REFUSE_EMPTY, 0)
+    check_untouched(bits, out, num_coef)
+
+
+def test_solver_zero_basis(simulator):
+    """Target energy but no basis energy: the trace test refuses."""
+    num_coef, binary = simulator
+    rng = np.random.default_rng(14)
+    phi = np.zeros((TERMS, num_coef), dtype=complex)
+    bits = image(phi, ofdm_like(rng, TERMS))
+    refused, reason, _, writes, out = run(binary, f"k{num_coef}_zero_basis", bits)
+    assert (refused, reason, writes) == (1, REFUSE_EMPTY, 0)
+    check_untouched(bits, out, num_coef)
+
+
+def test_solver_few_terms(simulator):
+    num_coef, binary = simulator
+    rng = np.random.default_rng(15)
+    phi, target = problem(rng, num_coef)
+    bits = image(phi, target, terms=MIN_VALID - 1)
+    refused, reason, _, writes, out = run(binary, f"k{num_coef}_few", bits)
+    assert (refused, reason, writes) == (1, REFUSE_FEW, 0)
+    check_untouched(bits, out, num_coef)
+    bits = image(phi, target, terms=MIN_VALID)
+    refused, reason, _, writes, _ = run(binary, f"k{num_coef}_enough", bits)
+    assert (refused, reason, writes) == (0, 0, num_coef)
+
+
+@pytest.mark.parametrize("where", ["offdiag", "cross", "overflow"])
+def test_solver_nonfinite(simulator, where):
+    num_coef, binary = simulator
+    rng = np.random.default_rng(16)
+    phi, target = problem(rng, num_coef)
+    bits = image(phi, target)
+    delta = DELTA
+    if where == "offdiag":
+        bits[3 * 4 // 2 + 1] = (f32_bits(0.0) << 32) | 0x7F800000
+    elif where == "cross":
+        bits[num_coef * (num_coef + 1) // 2 + 2] = 0x7FC00000
+    else:
+        delta = 3.0e38
+    refused, reason, _, writes, out = run(binary, f"k{num_coef}_nonfinite_{where}", bits, delta=delta)
+    assert (refused, reason, writes) == (1, REFUSE_NONFINITE, 0)
+    check_untouched(bits, out, num_coef)
+
+
+@pytest.mark.parametrize("abort_at,reset_instead", [(60, 0), (3000, 0), (16000, 0), (9000, 1)],
+                         ids=["trace", "check", "solve", "reset"])
+def test_solver_abort(simulator, abort_at, reset_instead):
+    num_coef, binary = simulator
+    rng = np.random.default_rng(17)
+    phi, target = problem(rng, num_coef)
+    bits = image(phi, target)
+    clean = run(binary, f"k{num_coef}_clean{abort_at}_{reset_instead}", bits)
+    cancelled = run(binary, f"k{num_coef}_abort{abort_at}_{reset_instead}", bits, seed=5,
+                    abort_at=abort_at * num_coef // 40, reset_instead=reset_instead)
+    assert clean[:2] == (0, 0)
+    assert cancelled[:4] == clean[:4]
+    assert cancelled[4] == clean[4]
+
+
+def rsqrt_model(x):
+    """FP32 model of the seed table and the two Newton steps, in the unit's order."""
+    x = np.asarray(x, dtype=np.float32)
+    bits = x.view(np.uint32)
+    scale = ((bits >> 23) & 0xFF).astype(np.int64) - 127
+    index = ((bits >> 17) & 63).astype(np.int64)
+    middle = 1 + (index + 0.5) / 64
+    value = np.where(scale % 2 == 0, 2 / np.sqrt(middle), np.sqrt(2 / middle))
+    fraction = np.round(256 * (value - 1)).astype(np.uint32)
+    exponent = (126 - (scale >> 1)).astype(np.uint32)
+    y = ((exponent << 23) | (fraction << 15)).astype(np.uint32).view(np.float32)
+    half = (bits - np.uint32(1 << 23)).view(np.float32)
+    for _ in range(2):
+        t = half * y
+        t = t * y
+        t = np.float32(1.5) - t
+        y = y * t
+    return y
+
+
+@pytest.fixture(scope="module")
+def rsqrt_binary():
+    if shutil.which("verilator") is None:
+        pytest.fail("verilator is not on PATH")
+    obj = BUILD / "obj_rsqrt"
+    BUILD.mkdir(parents=True, exist_ok=True)
+    command = [
+        "verilator", "--binary", "--timing", "--assert",
+        "--x-initial", "unique", "--x-assign", "unique",
+        "-Wno-fatal", "-Wno-lint", "-Wno-style",
+        f"-I{ROOT / 'rtl' / 'include'}",
+        "--top-module", "tb_rsqrt",
+        "-Mdir", str(obj),
+        "-o", "tb_rsqrt",
+        "-j", "2", "--build-jobs", "2",
+    ] + [str(ROOT / path) for path in RSQRT_RTL]
+    build_once(command, obj, RSQRT_RTL)
+    return obj / "tb_rsqrt"
+
+
+def test_rsqrt(rsqrt_binary):
+    rng = np.random.default_rng(21)
+    exponents = rng.integers(2, 255, 3000).astype(np.uint32)
+    mantissas = rng.integers(0, 2**23, 3000).astype(np.uint32)
+    bits = list((exponents << 23) | mantissas)
+    bits += [0x01000000, 0x01000001, 0x3F800000, 0x3FFFFFFF, 0x40000000, 0x40800000,
+             0x7F7FFFFF, 0x7F000000, 0x3F7FFFFF, 0x4B800000]
+    bits = np.array(bits, dtype=np.uint32)
+    directory = BUILD / "rsqrt"
+    directory.mkdir(parents=True, exist_ok=True)
+    (directory / "x.hex").write_text("".join(f"{int(b):08x}\n" for b in bits))
+    command = [str(rsqrt_binary), f"+dir={directory}", f"+count={len(bits)}",
+               "+verilator+seed+21", "+verilator+rand+reset+2"]
+    result = subprocess.run(command, cwd=directory, capture_output=True, text=True, timeout=600)
+    log = result.stdout + result.stderr
+    assert result.returncode == 0, log[-4000:]
+    assert "TB_RSQRT PASS" in log, log[-4000:]
+    lines = (directory / "y.hex").read_text().split("\n")
+    got = np.array([int(line.split()[0], 16) for line in lines if line], dtype=np.uint32)
+    latency = {int(line.split()[1]) for line in lines if line}
+    assert len(got) == len(bits)
+    assert len(latency) == 1, "the latency depends on the operand"
+    expected = rsqrt_model(bits.view(np.float32)).view(np.uint32)
+    bad = np.nonzero(got != expected)[0]
+    assert bad.size == 0, [f"{int(bits[i]):08x} {int(got[i]):08x} {int(expected[i]):08x}" for i in bad[:5]]
+    exact = 1.0 / np.sqrt(bits.view(np.float32).astype(np.float64))
+    step = np.spacing(exact.astype(np.float32)).astype(np.float64)
+    ulps = np.abs(got.view(np.float32).astype(np.float64) - exact) / step
+    assert ulps.max() <= 2.0, f"{ulps.max():.2f} units in the last place"
