@@ -1,0 +1,311 @@
+import os
+import shutil
+import struct
+import subprocess
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+import hdfe_model_align
+
+ROOT = Path(__file__).resolve().parents[2]
+BUILD = Path(os.environ.get("HDFE_ALIGN_BUILD", ROOT / "build" / "align"))
+
+RTL = [
+    "rtl/hdfe_align.v",
+    "rtl/hdfe_align_window.v",
+    "rtl/hdfe_align_corr.v",
+    "rtl/hdfe_align_peak.v",
+    "rtl/hdfe_align_fpu.v",
+    "rtl/hdfe_align_solve.v",
+    "rtl/hdfe_align_farrow.v",
+    "rtl/hdfe_align_square.v",
+    "rtl/hdfe_align_fit.v",
+    "rtl/check/hdfe_align_check.sv",
+    "dv/unit/align/tb_align.sv",
+]
+
+CAP = 16384
+FIRST = 64
+STREAM = 16256
+BAND = 0.068
+NOISE_BAND = 0.15
+RMS = 0.2
+PASS_LINE = "TB_ALIGN PASS"
+CYCLE_BUDGET = 30000
+RUN_CYCLES = 24823
+EDGE_RUN_CYCLES = 24780
+
+# accuracy bounds of doc/alignment.rst
+DELAY_TOL = 0.035
+GAIN_TOL = 0.002
+PHASE_TOL = 0.1
+ERR_LOW_DB = -1.0
+ERR_FLOOR_DB = -42.0
+ERR_MARGIN_DB = 0.5
+
+
+def fp32(bits):
+    return struct.unpack("<f", struct.pack("<I", bits))[0]
+
+
+def quantize(signal):
+    i = np.clip(np.round(signal.real * 32768), -32768, 32767).astype(np.int64)
+    q = np.clip(np.round(signal.imag * 32768), -32768, 32767).astype(np.int64)
+    return i + 1j * q
+
+
+class Case:
+    """u band-limited noise, y = g u(n - tau) plus noise, x = u"""
+
+    def __init__(self, seed, tau, gain, snr_db, silent=None):
+        rng = np.random.default_rng(seed)
+        self.tau = tau
+        self.gain = gain
+        self.snr_db = snr_db
+        freq = np.fft.fftfreq(CAP)
+        spectrum = np.where(np.abs(freq) < BAND,
+                            rng.standard_normal(CAP) + 1j * rng.standard_normal(CAP), 0)
+        u = np.fft.ifft(spectrum)
+        u *= RMS / np.sqrt(np.mean(np.abs(u) ** 2))
+        # the true delay is applied in frequency, exact for a periodic band-limited signal
+        y = gain * np.fft.ifft(np.fft.fft(u) * np.exp(-2j * np.pi * freq * tau))
+        noise = np.fft.ifft(np.where(np.abs(freq) < NOISE_BAND,
+                                     rng.standard_normal(CAP) + 1j * rng.standard_normal(CAP), 0))
+        noise *= np.sqrt(np.mean(np.abs(y) ** 2) * 10 ** (-snr_db / 10) / np.mean(np.abs(noise) ** 2))
+        self.u = quantize(u)
+        self.y = quantize(y + noise)
+        if silent == "u":
+            self.u = np.zeros(CAP, dtype=complex)
+        if silent == "y":
+            self.y = np.zeros(CAP, dtype=complex)
+        if silent == "faint":
+            self.y = rng.integers(-1, 2, CAP) + 1j * rng.integers(-1, 2, CAP)
+        self.x = np.zeros(CAP, dtype=complex) if silent == "x" else self.u.copy()
+
+    def write(self, directory):
+        directory.mkdir(parents=True, exist_ok=True)
+
+        def words(signal):
+            packed = (signal.real.astype(np.int64) & 0xFFFF) | ((signal.imag.astype(np.int64) & 0xFFFF) << 16)
+            out = []
+            for w in range(CAP // 8):
+                value = 0
+                for k in range(8):
+                    value |= int(packed[8 * w + k]) << (32 * k)
+                out.append(value)
+            return out
+
+        x, u, y = words(self.x), words(self.u), words(self.y)
+        lines = [f"{(y[w] << 512) | (u[w] << 256) | x[w]:0192x}" for w in range(CAP // 8)]
+        (directory / "capture.hex").write_text("\n".join(lines) + "\n")
+
+
+def parse(path):
+    result = {"z": []}
+    for line in path.read_text().splitlines():
+        key, *values = line.split()
+        if key == "z":
+            result["z"].append((int(values[0], 16), int(values[1], 16)))
+        elif key in ("frac", "gain_i", "gain_q", "err", "z_peak"):
+            result[key] = fp32(int(values[0], 16))
+        else:
+            result[key] = int(values[0])
+    return result
+
+
+def signed(value, bits):
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def stream_samples(records):
+    z = np.array([signed(zw & 0x3FFFF, 18) + 1j * signed(zw >> 18, 18) for zw, _ in records])
+    u = np.array([signed(uw & 0xFFFF, 16) + 1j * signed(uw >> 16, 16) for _, uw in records])
+    return z, u
+
+
+@pytest.fixture(scope="module")
+def simulator():
+    if shutil.which("verilator") is None:
+        pytest.fail("verilator is not on PATH")
+    obj = BUILD / "obj"
+    command = [
+        "verilator", "--binary", "--timing", "--assert",
+        "--x-initial", "unique", "--x-assign", "unique",
+        "-Wno-fatal", "-Wno-lint", "-Wno-style",
+        f"-I{ROOT / 'rtl' / 'include'}",
+        "--top-module", "tb_align",
+        "--Mdir", str(obj),
+        "-o", "tb_align",
+        "-j", "2",
+        "-CFLAGS", "-O1",
+    ] + [str(ROOT / path) for path in RTL]
+    BUILD.mkdir(parents=True, exist_ok=True)
+    result = subprocess.run(command, cwd=BUILD, capture_output=True, text=True)
+    assert result.returncode == 0, result.stdout[-4000:] + result.stderr[-4000:]
+    return obj / "tb_align"
+
+
+def run(binary, name, case, seed, passes=2, abort_at=0, abort_pass=0, reset_at=0):
+    directory = BUILD / name
+    case.write(directory)
+    command = [
+        str(binary),
+        f"+dir={directory}",
+        f"+passes={passes}",
+        f"+abort_at={abort_at}",
+        f"+abort_pass={abort_pass}",
+        f"+reset_at={reset_at}",
+        f"+seed={seed}",
+        "+verilator+rand+reset+2",
+        f"+verilator+seed+{seed}",
+    ]
+    result = subprocess.run(command, cwd=directory, capture_output=True, text=True, timeout=900)
+    log = result.stdout + result.stderr
+    (directory / "run.log").write_text(log)
+    assert result.returncode == 0, log[-4000:]
+    assert PASS_LINE in log, log[-4000:]
+    return parse(directory / "result.txt")
+
+
+def err_bounds(snr_db):
+    """err and the stream error in dB: the noise-to-signal ratio and the alignment floor"""
+    high = 10 * np.log10(10 ** (-snr_db / 10) + 10 ** (ERR_FLOOR_DB / 10)) + ERR_MARGIN_DB
+    return -snr_db + ERR_LOW_DB, high
+
+
+def check_estimates(case, result):
+    assert result["fail"] == 0
+    lag = result["lag"]
+    expected_cycles = EDGE_RUN_CYCLES if lag in (-32, 31) else RUN_CYCLES
+    assert result["cycles"] == expected_cycles <= CYCLE_BUDGET, result["cycles"]
+    delay = lag + result["frac"]
+    if case.tau in (-32, 31):
+        assert lag == case.tau and result["frac"] == 0.0, (lag, result["frac"])
+    else:
+        assert abs(delay - case.tau) <= DELAY_TOL, (delay, case.tau)
+        assert lag in (np.floor(case.tau), np.ceil(case.tau)), (lag, case.tau)
+    gain = result["gain_i"] + 1j * result["gain_q"]
+    assert abs(abs(gain) / abs(case.gain) - 1) <= GAIN_TOL, (gain, case.gain)
+    assert abs(np.degrees(np.angle(gain / case.gain))) <= PHASE_TOL, (gain, case.gain)
+    low, high = err_bounds(case.snr_db)
+    err_db = 10 * np.log10(result["err"])
+    assert low <= err_db <= high, (err_db, low, high)
+
+
+def check_stream(case, result):
+    records = result["z"]
+    assert len(records) == 2 * STREAM, len(records)
+    first, last = records[:STREAM], records[STREAM:]
+    assert first == last, "passes differ"
+    z, u = stream_samples(first)
+    expect_u = case.u[FIRST:FIRST + STREAM]
+    assert np.array_equal(u, expect_u), "str_u is not the capture's u"
+    error_db = 10 * np.log10(np.mean(np.abs(z - expect_u) ** 2) / np.mean(np.abs(expect_u) ** 2))
+    low, high = err_bounds(case.snr_db)
+    assert low <= error_db <= high, (error_db, low, high)
+    peak = max(int(v.real) ** 2 + int(v.imag) ** 2 for v in z)
+    reported = result["z_peak"] * 2.0**30
+    assert peak <= reported <= peak * (1 + 2.0**-23), (peak, reported)
+
+
+def check_model(case, result):
+    """every result and the stream bit for bit against the reference model"""
+
+    def words(signal):
+        return (signal.real.astype(np.int64) & 0xFFFF) | ((signal.imag.astype(np.int64) & 0xFFFF) << 16)
+
+    model = hdfe_model_align.align(words(case.x), words(case.u), words(case.y))
+    assert not model.fail
+    assert result["lag"] == model.lag
+    for key in ("frac", "gain_i", "gain_q", "err", "z_peak"):
+        assert result[key] == fp32(getattr(model, key)), key
+    z, _ = stream_samples(result["z"][:STREAM])
+    assert np.array_equal(z.real, model.z[0]) and np.array_equal(z.imag, model.z[1])
+
+
+def gain_of(magnitude, degrees):
+    return magnitude * np.exp(1j * np.radians(degrees))
+
+
+CASES = {
+    "zero": (1, 0.0, gain_of(1.0, 0), 40),
+    "late_frac": (2, 3.3, gain_of(0.7, 57), 40),
+    "early_half": (3, -12.49, gain_of(1.9, -115), 40),
+    "near_low_edge": (4, -31.4, gain_of(0.3, 29), 40),
+    "near_high_edge": (5, 30.45, gain_of(0.25, 90), 40),
+    "low_edge": (6, -32, gain_of(1.2, 180), 40),
+    "high_edge": (7, 31, gain_of(0.5, -60), 40),
+    "quarter": (8, 7.25, gain_of(1.5, 135), 30),
+    "three_quarter": (9, -5.75, gain_of(0.9, -170), 50),
+    "mid_late": (10, 17.62, gain_of(2.0, 10), 40),
+    "loud": (77, 5.37, gain_of(2.0, 33), 40),
+}
+
+
+@pytest.mark.parametrize("name", list(CASES))
+def test_align(simulator, name):
+    seed, tau, gain, snr = CASES[name]
+    case = Case(seed, tau, gain, snr)
+    result = run(simulator, name, case, seed)
+    check_estimates(case, result)
+    check_stream(case, result)
+    check_model(case, result)
+
+
+RANDOM_SEED = 20261
+RANDOM_CASES = 12
+
+
+def random_case(index):
+    rng = np.random.default_rng([RANDOM_SEED, index])
+    tau = float(rng.uniform(-31.45, 30.45))
+    gain = gain_of(rng.uniform(0.25, 1.5), rng.uniform(-180, 180))
+    return Case(RANDOM_SEED + index, tau, gain, 40)
+
+
+@pytest.mark.parametrize("index", range(RANDOM_CASES))
+def test_random(simulator, index):
+    case = random_case(index)
+    result = run(simulator, f"random{index}", case, RANDOM_SEED + index)
+    check_estimates(case, result)
+    check_stream(case, result)
+    check_model(case, result)
+
+
+@pytest.mark.parametrize("abort_at", [1500, 2090, 8380, 9000, 16600, 17000, 24000, 24800])
+def test_abort_then_clean(simulator, abort_at):
+    case = Case(20 + abort_at, 4.4, gain_of(0.8, -40), 40)
+    result = run(simulator, f"abort{abort_at}", case, abort_at, abort_at=abort_at)
+    check_estimates(case, result)
+    check_stream(case, result)
+
+
+@pytest.mark.parametrize("reset_at", [5000, 20000])
+def test_reset_then_clean(simulator, reset_at):
+    case = Case(50 + reset_at, -20.3, gain_of(0.6, 120), 40)
+    result = run(simulator, f"reset{reset_at}", case, reset_at, reset_at=reset_at)
+    check_estimates(case, result)
+    check_stream(case, result)
+
+
+def test_abort_in_pass(simulator):
+    case = Case(31, -9.1, gain_of(1.1, 75), 40)
+    result = run(simulator, "abort_pass", case, 31, abort_pass=5000)
+    check_estimates(case, result)
+    check_stream(case, result)
+
+
+# phase in which each capture fails, and the cycle of its done
+FAIL_CYCLES = {"u": 8365, "y": 8365, "faint": 16632, "x": 24823}
+
+
+@pytest.mark.parametrize("silent", list(FAIL_CYCLES))
+def test_no_energy_fails(simulator, silent):
+    case = Case(41, 2.0, gain_of(1.0, 0), 40, silent=silent)
+    result = run(simulator, f"silent_{silent}", case, 41, passes=0)
+    assert result["fail"] == 1
+    assert result["cycles"] == FAIL_CYCLES[silent], result["cycles"]
+    for key in ("lag", "frac", "gain_i", "gain_q", "err", "z_peak"):
+        assert result[key] == 0, key
