@@ -233,3 +233,178 @@ decisions, and a peak found on one side and not on the other leaves one
 pulse of difference. This gives the large maximum of the whole path, while
 its RMS error stays below -69 dB, far under the error vector that the CFR
 itself adds.
+
+Normal-equation accumulator
+---------------------------
+
+The accumulator of ``doc/accumulator.rst`` was sized by the same method.
+Its basis values are scaled by a power-of-two block exponent 2^q taken from
+the capture's peak envelope, so the ranges below are given after that
+scaling, in LSB of each value. The bit-exact computation and the float64
+computation of the same sums come from ``dv/model/accum_fixed_point.py``,
+which prints both tables.
+
+The captures are 16,256 samples of the 100 MHz carrier at an RMS of 0.2
+of full scale, three symbol draws, each passed through the PA model of
+``dv/model/pa_model.py`` and divided by its linear gain to give z, with u
+the carrier itself. The same captures are also scaled down by 20 dB. The
+coefficient table is that of the large build in the unit test: 40
+coefficients on 12 LUTs with distinct delays and powers 0 to 4, so that no
+two basis columns are alike.
+
+.. list-table:: Measured ranges, largest over the captures of each level
+   :header-rows: 1
+
+   * - value
+     - width
+     - peak at full level
+     - bits needed
+     - peak at -20 dB
+     - bits needed
+   * - zn, I and Q
+     - 18
+     - 125,624
+     - 18
+     - 103,680
+     - 18
+   * - zn_I^2 + zn_Q^2
+     - 36
+     - 1.71e10
+     - 34
+     - 1.28e10
+     - 34
+   * - a1
+     - 17
+     - 130,678
+     - 17
+     - 112,937
+     - 17
+   * - a7
+     - 17
+     - 128,335
+     - 17
+     - 46,216
+     - 16
+   * - basis value, I and Q
+     - 18
+     - 125,624
+     - 18
+     - 103,680
+     - 18
+   * - Gram sum
+     - 52
+     - 4.16e13
+     - 47
+     - 2.66e13
+     - 46
+   * - cross sum
+     - 52
+     - 2.15e13
+     - 46
+     - 1.72e13
+     - 45
+   * - sum of abs(U)^2
+     - 52
+     - 1.12e13
+     - 45
+     - 1.12e13
+     - 45
+
+The block exponent was -1 for two of the full-level captures, 0 for the
+third, whose PA output just exceeds full scale, and -4 at -20 dB. The
+normalized sample then fills its 18 bits, and the envelope powers fill
+their 17 bits, except the highest powers of the weaker captures, which
+lose a bit because q moves in whole octaves. The 52-bit sums keep 5 or
+more spare bits. Their width is set by the worst case of 16,249 terms of
+magnitude one, not by the measurement.
+
+Each entry's error is taken relative to sqrt(G[i][i] G[j][j]) of the
+float64 matrix (the scale of a correlation coefficient), and each cross
+entry's relative to sqrt(G[i][i] U). The fit columns give the residual
+power of u against the basis, relative to U, for the float64 solution and
+for the solution of the FP32 matrix. The last column is the change of the
+coefficient vector between the two solutions.
+
+.. list-table:: Error of the FP32 matrix against float64
+   :header-rows: 1
+
+   * - capture
+     - q
+     - mean (dB)
+     - RMS (dB)
+     - max (dB)
+     - cross max (dB)
+     - fit float (dB)
+     - fit fixed (dB)
+     - coefficient change (dB)
+   * - full, draw 1
+     - 0
+     - -104.1
+     - -96.1
+     - -81.5
+     - -85.3
+     - -51.58
+     - -51.58
+     - -21.8
+   * - full, draw 2
+     - -1
+     - -138.3
+     - -125.9
+     - -112.9
+     - -121.7
+     - -53.07
+     - -53.07
+     - -27.2
+   * - full, draw 3
+     - -1
+     - -148.4
+     - -126.4
+     - -115.5
+     - -119.9
+     - -53.03
+     - -53.03
+     - -17.8
+   * - -20 dB, draw 1
+     - -4
+     - -113.7
+     - -111.3
+     - -101.5
+     - -109.7
+     - -51.31
+     - -51.31
+     - -24.8
+   * - -20 dB, draw 2
+     - -4
+     - -114.5
+     - -112.2
+     - -104.2
+     - -109.1
+     - -52.68
+     - -52.67
+     - -21.5
+   * - -20 dB, draw 3
+     - -4
+     - -114.9
+     - -112.7
+     - -105.0
+     - -110.3
+     - -52.66
+     - -52.66
+     - -27.0
+
+At full level the mean error lies 8 dB or more below the RMS error. At
+-20 dB it lies only 2 dB below, and most diagonal entries come out high.
+The roundings themselves are unbiased, but a product of two rounded
+powers carries the power of their rounding noise (a4 = a2 a2 is on
+average above the true fourth power by the variance of a2's rounding),
+and this noise is larger relative to the weak samples. The resulting
+bias is about -113 dB and does not show in the fit. The error depends
+mostly on the block exponent. A capture
+whose peak just exceeds a power of two uses only half of the normalized
+range, and the fourth power then loses four bits, which costs the first
+capture about 30 dB against the other two. Even then the fit of the FP32
+solution equals the float64 fit to 0.01 dB. The coefficients themselves
+move by up to -17.8 dB, because the basis of a memory polynomial is nearly
+collinear (condition numbers of 2e9 at full level) and many coefficient
+vectors give the same fit. The solver's diagonal loading, not the
+accumulator, sets how far such a vector may drift.

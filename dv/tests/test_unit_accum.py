@@ -1,0 +1,525 @@
+import fcntl
+import math
+import os
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+ROOT = Path(__file__).resolve().parents[2]
+BUILD = Path(os.environ.get("HDFE_ACCUM_BUILD", ROOT / "build" / "accum"))
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+import ofdm  # noqa: E402
+import pa_model  # noqa: E402
+
+RTL = [
+    "rtl/hdfe_ne_accum.v",
+    "rtl/hdfe_ne_front.v",
+    "rtl/hdfe_ne_sqrt.v",
+    "rtl/hdfe_ne_basis.v",
+    "rtl/hdfe_ne_grid.v",
+    "rtl/hdfe_ne_lane.v",
+    "rtl/hdfe_ne_mul.v",
+    "rtl/hdfe_ne_fp32.v",
+    "rtl/hdfe_adapt_mat.v",
+    "rtl/hdfe_ram_1r1w.v",
+    "rtl/check/hdfe_ne_accum_check.sv",
+    "dv/unit/accum/tb_ne_accum.sv",
+]
+
+BUILDS = {
+    "large": {"NUM_COEF": 40, "NUM_LUT": 12, "NUM_LANES": 64},
+    "small": {"NUM_COEF": 24, "NUM_LUT": 8, "NUM_LANES": 32},
+}
+
+SAMPLES = 16256
+WORDS = 1024
+FIRST_TERM = 7
+TARGET_TAP = 4
+LIMIT = (1 << 17) - 1
+HALF = 1 << 16
+PASS_LINE = "TB_ACCUM PASS"
+LATENCY = 3
+
+# worst-case error of one basis value in units of 2^-18 of its normalized
+# I or Q part, by power (doc/accumulator.rst, error bound)
+BASIS_ERROR = [1, 4, 4, 7, 7, 10, 10, 13]
+FLUSH = 2.0**-126
+
+
+# reference arithmetic, written from doc/accumulator.rst
+
+def block_exponent(peak_bits):
+    field = (peak_bits >> 23) & 0xFF
+    if field == 0:
+        return -14
+    if field == 255:
+        return 3
+    return max(-14, min(3, (field - 125) >> 1))
+
+
+def normalize(part, q):
+    shift = 2 - q
+    value = part << shift if shift >= 0 else (part + 1) >> 1
+    return np.clip(value, -LIMIT - 1, LIMIT)
+
+
+def nearest_root(power):
+    roots = np.array([math.isqrt(int(value)) for value in power], dtype=np.int64)
+    return roots + (power - roots * roots > roots)
+
+
+def envelope_powers(zn_i, zn_q):
+    power = zn_i * zn_i + zn_q * zn_q
+    pows = {1: np.minimum(nearest_root(power), LIMIT), 2: np.minimum((power + HALF) >> 17, LIMIT)}
+
+    def times(a, b):
+        return (pows[a] * pows[b] + HALF) >> 17
+
+    pows[3] = times(2, 1)
+    pows[4] = times(2, 2)
+    pows[5] = times(4, 1)
+    pows[6] = times(4, 2)
+    pows[7] = times(4, 3)
+    return pows
+
+
+def basis(case):
+    """Fixed-point basis values (K x terms, I and Q), U and block exponents."""
+    q = block_exponent(case.peak_bits)
+    zn_i = normalize(case.z_i, q)
+    zn_q = normalize(case.z_q, q)
+    pows = envelope_powers(zn_i, zn_q)
+    terms = np.arange(FIRST_TERM, SAMPLES)
+    count = len(case.coefs)
+    phi_i = np.zeros((count, len(terms)), dtype=np.int64)
+    phi_q = np.zeros((count, len(terms)), dtype=np.int64)
+    exps = np.zeros(count, dtype=np.int64)
+    for c, (lut, power) in enumerate(case.coefs):
+        exps[c] = q * (power + 1)
+        if lut >= case.num_lut:
+            continue
+        m, e = case.delays[lut]
+        amp = np.full(len(terms), 1 << 17, dtype=np.int64) if power == 0 else pows[power][terms - e]
+        phi_i[c] = (zn_i[terms - m] * amp + HALF) >> 17
+        phi_q[c] = (zn_q[terms - m] * amp + HALF) >> 17
+    u_i = 4 * case.u_i[terms - TARGET_TAP]
+    u_q = 4 * case.u_q[terms - TARGET_TAP]
+    return phi_i, phi_q, u_i, u_q, exps
+
+
+def fp32(total, exponent):
+    total = int(total)
+    if total == 0:
+        return 0
+    sign = 1 << 31 if total < 0 else 0
+    magnitude = abs(total)
+    lead = magnitude.bit_length() - 1
+    if lead > 23:
+        drop = lead - 23
+        mantissa = magnitude >> drop
+        rest = magnitude - (mantissa << drop)
+        if 2 * rest > (1 << drop) or (2 * rest == (1 << drop) and mantissa & 1):
+            mantissa += 1
+            if mantissa >> 24:
+                mantissa >>= 1
+                lead += 1
+    else:
+        mantissa = magnitude << (23 - lead)
+    biased = 127 + lead + exponent
+    if biased <= 0:
+        return sign
+    if biased >= 255:
+        return sign | 0x7F800000
+    return sign | (biased << 23) | (mantissa & 0x7FFFFF)
+
+
+def entry_order(num_coef, lanes):
+    tile = 1
+    while 4 * tile * tile <= lanes:
+        tile *= 2
+    blocks = num_coef // tile
+    order = []
+    for row in range(blocks - 1):
+        for col in range(row + 1, blocks):
+            order += [(tile * row + r, tile * col + s) for r in range(tile) for s in range(tile)]
+    for block in range(blocks):
+        order += [(tile * block + i, tile * block + j) for j in range(tile) for i in range(j + 1)]
+    return order
+
+
+def expected_matrix(case):
+    """Every one of the 1,024 words and the exact sums behind them."""
+    phi_i, phi_q, u_i, u_q, exps = basis(case)
+    gram_re = phi_i @ phi_i.T + phi_q @ phi_q.T
+    gram_im = phi_i @ phi_q.T - phi_q @ phi_i.T
+    cross_re = phi_i @ u_i + phi_q @ u_q
+    cross_im = phi_i @ u_q - phi_q @ u_i
+    count = len(case.coefs)
+    entries = count * (count + 1) // 2
+    words = [0] * WORDS
+    for j in range(count):
+        for i in range(j + 1):
+            exponent = int(exps[i] + exps[j]) - 34
+            words[j * (j + 1) // 2 + i] = fp32(gram_re[i, j], exponent) | (fp32(gram_im[i, j], exponent) << 32)
+    for x in range(count):
+        exponent = int(exps[x]) - 34
+        words[entries + x] = fp32(cross_re[x], exponent) | (fp32(cross_im[x], exponent) << 32)
+    norm = int(np.sum(u_i * u_i + u_q * u_q))
+    words[entries + count] = fp32(norm, -34) | (fp32(SAMPLES - FIRST_TERM, 0) << 32)
+    return words
+
+
+def float_reference(case):
+    """Gram matrix, cross vector and sum abs(u)^2 in float64 from the quantized stream."""
+    z = (case.z_i + 1j * case.z_q) / 2.0**15
+    u = (case.u_i + 1j * case.u_q) / 2.0**15
+    terms = np.arange(FIRST_TERM, SAMPLES)
+    phi = np.zeros((len(case.coefs), len(terms)), dtype=complex)
+    for c, (lut, power) in enumerate(case.coefs):
+        if lut < case.num_lut:
+            m, e = case.delays[lut]
+            phi[c] = z[terms - m] * np.abs(z[terms - e]) ** power
+    target = u[terms - TARGET_TAP]
+    return np.conj(phi) @ phi.T, np.conj(phi) @ target, float(np.sum(np.abs(target) ** 2))
+
+
+def words_to_complex(words):
+    words = np.asarray(words, dtype=np.uint64)
+    real = (words & np.uint64(0xFFFFFFFF)).astype(np.uint32).view(np.float32)
+    imag = (words >> np.uint64(32)).astype(np.uint32).view(np.float32)
+    return real.astype(np.float64) + 1j * imag.astype(np.float64)
+
+
+# stimulus
+
+class Case:
+    def __init__(self, build, z, u, coefs, delays, peak=None):
+        params = BUILDS[build]
+        self.num_lut = params["NUM_LUT"]
+        self.z_i = np.asarray(z.real, dtype=np.int64)
+        self.z_q = np.asarray(z.imag, dtype=np.int64)
+        self.u_i = np.asarray(u.real, dtype=np.int64)
+        self.u_q = np.asarray(u.imag, dtype=np.int64)
+        self.coefs = coefs
+        self.delays = delays
+        if peak is None:
+            peak = float(np.max(self.z_i**2 + self.z_q**2)) / 2.0**30
+        self.peak_bits = int(np.array([peak], dtype=np.float32).view(np.uint32)[0])
+
+    def write(self, directory):
+        directory.mkdir(parents=True, exist_ok=True)
+        coef_map = 0
+        for c, (lut, power) in enumerate(self.coefs):
+            coef_map |= (lut | (power << 4)) << (7 * c)
+        delay_word = 0
+        for k, (m, e) in enumerate(self.delays):
+            delay_word |= (m | (e << 3)) << (6 * k)
+        (directory / "settings.txt").write_text(f"{coef_map:x} {delay_word:x} {self.peak_bits:08x}\n")
+        z_words = (self.z_i & 0x3FFFF) | ((self.z_q & 0x3FFFF) << 18)
+        u_words = (self.u_i & 0xFFFF) | ((self.u_q & 0xFFFF) << 16)
+        lines = [f"{int(zw):09x} {int(uw):08x}" for zw, uw in zip(z_words, u_words)]
+        (directory / "stream.txt").write_text("\n".join(lines) + "\n")
+
+
+def random_settings(build, rng, absent=True):
+    params = BUILDS[build]
+    count, luts = params["NUM_COEF"], params["NUM_LUT"]
+    coefs = [(int(rng.integers(0, luts)), int(rng.integers(0, 8))) for _ in range(count)]
+    if absent:
+        coefs[int(rng.integers(0, count))] = (luts + int(rng.integers(0, 16 - luts)), 2)
+    delays = [(int(rng.integers(0, 8)), int(rng.integers(0, 8))) for _ in range(luts)]
+    return coefs, delays
+
+
+def structured_settings(build):
+    """Powers 0 to 4 on LUTs of distinct delays, no two basis columns alike."""
+    params = BUILDS[build]
+    count, luts = params["NUM_COEF"], params["NUM_LUT"]
+    delays = [(3 + k % 3, 2 + k // 3) for k in range(luts)]
+    coefs = []
+    for c in range(count):
+        lut, power = c % luts, c // luts
+        if power == 0 and lut >= 3:
+            power = 4
+        coefs.append((lut, power))
+    return coefs, delays
+
+
+def quantize(values, limit):
+    def part(x):
+        return np.clip(np.floor(x + 0.5), -limit - 1, limit).astype(np.int64)
+
+    return part(values.real) + 1j * part(values.imag)
+
+
+def random_stream(rng, scale):
+    z = quantize((rng.normal(size=SAMPLES) + 1j * rng.normal(size=SAMPLES)) * scale * 2**15, LIMIT)
+    u = quantize((rng.normal(size=SAMPLES) + 1j * rng.normal(size=SAMPLES)) * 0.25 * 2**15, 32767)
+    return z, u
+
+
+def ofdm_stream(level=1.0):
+    signal = ofdm.OfdmSignal(2, rms=0.2)
+    u = quantize(signal.samples[1000:1000 + SAMPLES] * 2**15, 32767)
+    params = pa_model.pa_params()
+    pa_out = pa_model.pa_run(params, u / 2**15)
+    z = quantize(pa_out / params.main[0, 0] * level * 2**15, LIMIT)
+    return z, u
+
+
+def case_random(build, rng):
+    coefs, delays = random_settings(build, rng)
+    z, u = random_stream(rng, 0.3)
+    return Case(build, z, u, coefs, delays), {}
+
+
+def case_ofdm(build, rng):
+    coefs, delays = structured_settings(build)
+    z, u = ofdm_stream()
+    return Case(build, z, u, coefs, delays), {}
+
+
+def case_weak(build, rng):
+    """A capture 30 dB down, so the block exponent drops by five."""
+    coefs, delays = structured_settings(build)
+    z, u = ofdm_stream(level=2.0**-5)
+    return Case(build, z, u, coefs, delays), {}
+
+
+def case_hot(build, rng):
+    """Peaks above 2^2, so the normalization shifts right with rounding."""
+    coefs, delays = random_settings(build, rng, absent=False)
+    z, u = random_stream(rng, 1.3)
+    return Case(build, z, u, coefs, delays), {}
+
+
+def case_tiny(build, rng):
+    """Samples of one LSB: the lowest block exponent, and high powers flush to zero."""
+    coefs, delays = random_settings(build, rng, absent=False)
+    z = rng.integers(-1, 2, SAMPLES) * (rng.integers(0, 2, SAMPLES) * (1 + 0j) + rng.integers(0, 2, SAMPLES) * 1j)
+    z = np.where(np.abs(z) > 1, z.real + 0j, z)
+    _, u = random_stream(rng, 0.3)
+    return Case(build, z, u, coefs, delays), {}
+
+
+def case_clamp(build, rng):
+    """z_peak a quarter of the true peak, so normalized samples clamp."""
+    coefs, delays = random_settings(build, rng)
+    z, u = random_stream(rng, 0.3)
+    peak = float(np.max(z.real**2 + z.imag**2)) / 2.0**30 / 4
+    return Case(build, z, u, coefs, delays, peak=peak), {"float": False}
+
+
+def case_gaps(build, rng):
+    coefs, delays = random_settings(build, rng)
+    z, u = random_stream(rng, 0.4)
+    return Case(build, z, u, coefs, delays), {"gap": 30, "latency": 17}
+
+
+def case_abort(build, rng):
+    coefs, delays = random_settings(build, rng)
+    z, u = random_stream(rng, 0.3)
+    return Case(build, z, u, coefs, delays), {"abort_at": 40000, "gap": 10}
+
+
+def case_reset(build, rng):
+    coefs, delays = random_settings(build, rng)
+    z, u = random_stream(rng, 0.3)
+    return Case(build, z, u, coefs, delays), {"reset_at": 16300 + int(rng.integers(0, 200))}
+
+
+CASES = {
+    "random": case_random,
+    "ofdm": case_ofdm,
+    "weak": case_weak,
+    "hot": case_hot,
+    "tiny": case_tiny,
+    "clamp": case_clamp,
+    "gaps": case_gaps,
+    "abort": case_abort,
+    "reset": case_reset,
+}
+
+
+# build and run
+
+@pytest.fixture(scope="module", params=list(BUILDS))
+def simulator(request):
+    if shutil.which("verilator") is None:
+        pytest.fail("verilator is not on PATH")
+    build = request.param
+    params = BUILDS[build]
+    obj = BUILD / f"obj_{build}"
+    command = [
+        "verilator", "--binary", "--timing", "--assert", "-j", "2",
+        "--x-initial", "unique", "--x-assign", "unique",
+        "-Wno-fatal", "-Wno-lint", "-Wno-style",
+        f"-I{ROOT / 'rtl' / 'include'}",
+        "--top-module", "tb_ne_accum",
+        "--Mdir", str(obj),
+        "-o", "tb_ne_accum",
+        "-CFLAGS", "-O1",
+    ] + [f"-G{name}={value}" for name, value in params.items()] + [str(ROOT / path) for path in RTL]
+    BUILD.mkdir(parents=True, exist_ok=True)
+    with open(BUILD / f"{build}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        result = subprocess.run(command, cwd=BUILD, capture_output=True, text=True)
+    assert result.returncode == 0, result.stdout[-4000:] + result.stderr[-4000:]
+    return build, obj / "tb_ne_accum"
+
+
+def run_case(simulator, name, seed):
+    build, binary = simulator
+    rng = np.random.default_rng(seed * 100 + len(name))
+    case, options = CASES[name](build, rng)
+    directory = BUILD / f"{build}_{name}_seed{seed}"
+    case.write(directory)
+    command = [str(binary), f"+dir={directory}", f"+seed={seed}", "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    command += [f"+{key}={value}" for key, value in options.items() if key != "float"]
+    result = subprocess.run(command, cwd=directory, capture_output=True, text=True, timeout=1800)
+    log = result.stdout + result.stderr
+    (directory / "run.log").write_text(log)
+    assert result.returncode == 0, log[-4000:]
+    assert PASS_LINE in log, log[-4000:]
+    return case, directory, log, options
+
+
+def read_matrix(directory):
+    lines = (directory / "matrix.txt").read_text().split()
+    assert len(lines) == WORDS
+    return [int(line, 16) for line in lines]
+
+
+def result_line(log):
+    for line in log.splitlines():
+        if line.startswith("RESULT"):
+            fields = line.split()
+            return {fields[k]: int(fields[k + 1]) for k in range(1, len(fields) - 1, 2)}
+    raise AssertionError("no RESULT line")
+
+
+SEEDS = {"random": [5, 6, 7], "gaps": [5, 6]}
+
+
+@pytest.mark.parametrize("name,seed", [(name, seed) for name in CASES for seed in SEEDS.get(name, [5])])
+def test_accum(simulator, name, seed):
+    build, _ = simulator
+    params = BUILDS[build]
+    count = params["NUM_COEF"]
+    entries = count * (count + 1) // 2
+    passes = -(-entries // params["NUM_LANES"])
+    case, directory, log, options = run_case(simulator, name, seed)
+
+    result = result_line(log)
+    assert result["passes"] == passes
+    assert result["valid"] == SAMPLES - FIRST_TERM
+
+    got = read_matrix(directory)
+    want = expected_matrix(case)
+    wrong = [address for address in range(WORDS) if got[address] != want[address]]
+    assert not wrong, f"{len(wrong)} entries differ, first {wrong[:8]}: got {got[wrong[0]]:016x} want {want[wrong[0]]:016x}"
+
+    if options.get("float", True):
+        check_float(case, got, count)
+
+
+def error_bounds(case, gram_diag, norm):
+    """Bound on the difference from float64 of every Gram and cross entry."""
+    q = block_exponent(case.peak_bits)
+    terms = SAMPLES - FIRST_TERM
+    eps = np.array([math.sqrt(2) * BASIS_ERROR[power] * 2.0 ** (q * (power + 1) - 18) for _, power in case.coefs])
+    root = np.sqrt(terms * np.maximum(gram_diag, 0))
+    gram = np.outer(eps, root) + np.outer(root, eps) + terms * np.outer(eps, eps)
+    gram += 2.0**-23 * np.sqrt(np.outer(gram_diag, gram_diag)) + FLUSH
+    cross = eps * math.sqrt(terms * norm) + 2.0**-23 * np.sqrt(gram_diag * norm) + FLUSH
+    return gram, cross
+
+
+def check_float(case, got, count):
+    entries = count * (count + 1) // 2
+    gram, cross, norm = float_reference(case)
+    diag = np.real(np.diag(gram))
+    gram_bound, cross_bound = error_bounds(case, diag, norm)
+    values = words_to_complex(got)
+    over = []
+    ratio = 0.0
+    for j in range(count):
+        for i in range(j + 1):
+            error = abs(values[j * (j + 1) // 2 + i] - gram[i, j])
+            ratio = max(ratio, error / gram_bound[i, j])
+            if error > gram_bound[i, j]:
+                over.append((i, j))
+    for x in range(count):
+        error = abs(values[entries + x] - cross[x])
+        ratio = max(ratio, error / cross_bound[x])
+        if error > cross_bound[x]:
+            over.append(("b", x))
+    assert abs(values[entries + count].real - norm) <= 2.0**-23 * norm
+    assert not over, f"{len(over)} entries outside the float64 bound, first {over[:4]}"
+    return ratio
+
+
+def test_entry_order_covers_triangle():
+    for build, params in BUILDS.items():
+        count, lanes = params["NUM_COEF"], params["NUM_LANES"]
+        order = entry_order(count, lanes)
+        assert sorted(order) == sorted((i, j) for j in range(count) for i in range(j + 1)), build
+        assert len(order) <= lanes * 16
+
+
+def test_cycles(simulator):
+    """Passes and cycles without gaps, against the timing of doc/accumulator.rst (DR-8)."""
+    build, _ = simulator
+    params = BUILDS[build]
+    count, lanes = params["NUM_COEF"], params["NUM_LANES"]
+    passes = -(-(count * (count + 1) // 2) // lanes)
+    _, directory, log, _ = run_case(simulator, "random", seed=9)
+    result = result_line(log)
+    answer = LATENCY + 1
+    (BUILD / f"cycles_{build}.txt").write_text(f"passes {result['passes']} cycles {result['cycles']} answer {answer}\n")
+    assert result["passes"] == passes
+    assert result["cycles"] == passes * (SAMPLES + 36 + lanes + answer) + 11
+
+
+@pytest.mark.parametrize("build", list(BUILDS))
+@pytest.mark.parametrize("name", ["random", "ofdm", "hot", "tiny"])
+def test_models_agree(build, name):
+    """The verification model of the engine tests gives the same 1,024 words."""
+    import hdfe_model_accum
+
+    rng = np.random.default_rng(5 * 100 + len(name))
+    case, _ = CASES[name](build, rng)
+    map_words = [0] * 16
+    for c, (lut, power) in enumerate(case.coefs):
+        map_words[c // 4] |= (lut | (power << 4)) << (8 * (c % 4))
+    delay_words = [0] * 3
+    for k, (m, e) in enumerate(case.delays):
+        delay_words[k // 4] |= (m | (e << 4)) << (8 * (k % 4))
+    other = hdfe_model_accum.accumulate(
+        (case.z_i, case.z_q), (case.u_i, case.u_q), case.peak_bits, map_words, delay_words, build
+    )
+    theirs = [low | (high << 32) for low, high in other.entries]
+    mine = expected_matrix(case)
+    wrong = [address for address in range(WORDS) if theirs[address] != mine[address]]
+    assert not wrong, f"{len(wrong)} words differ, first {wrong[:8]}"
+
+
+def test_checker_flags_unrequested_sample(simulator):
+    """A stream sample before any pass request stops the run with the checker's message."""
+    build, binary = simulator
+    rng = np.random.default_rng(3)
+    case, _ = case_random(build, rng)
+    directory = BUILD / f"{build}_rogue"
+    case.write(directory)
+    command = [str(binary), f"+dir={directory}", "+rogue=1", "+verilator+rand+reset+2", "+verilator+seed+3"]
+    result = subprocess.run(command, cwd=directory, capture_output=True, text=True, timeout=600)
+    log = result.stdout + result.stderr
+    (directory / "run.log").write_text(log)
+    assert result.returncode != 0, log[-4000:]
+    assert "stream sample while no pass is open" in log, log[-4000:]
+    assert PASS_LINE not in log
