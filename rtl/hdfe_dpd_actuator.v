@@ -30,7 +30,16 @@ module hdfe_dpd_actuator #(
     input  wire [                            3:0] s_lut_req_wen,
     output wire                                   s_lut_rsp_valid,
     output wire [           `HDFE_AXI_DATA_W-1:0] s_lut_rsp_rdata,
-    output wire                                   s_lut_rsp_err
+    output wire                                   s_lut_rsp_err,
+    input  wire                                   s_bld_req_valid,
+    output wire                                   s_bld_req_ready,
+    input  wire                                   s_bld_req_write,
+    input  wire [                            8:0] s_bld_req_addr,
+    input  wire [           `HDFE_AXI_DATA_W-1:0] s_bld_req_wdata,
+    output wire                                   s_bld_rsp_valid,
+    output wire [           `HDFE_AXI_DATA_W-1:0] s_bld_rsp_rdata,
+    output wire                                   s_bld_rsp_err,
+    output wire                                   bld_work_bank
 );
 
   localparam integer LANES = 2;
@@ -86,6 +95,15 @@ module hdfe_dpd_actuator #(
       .s_lut_rsp_valid(s_lut_rsp_valid),
       .s_lut_rsp_rdata(s_lut_rsp_rdata),
       .s_lut_rsp_err  (s_lut_rsp_err),
+      .s_bld_req_valid(s_bld_req_valid),
+      .s_bld_req_ready(s_bld_req_ready),
+      .s_bld_req_write(s_bld_req_write),
+      .s_bld_req_addr (s_bld_req_addr),
+      .s_bld_req_wdata(s_bld_req_wdata),
+      .s_bld_rsp_valid(s_bld_rsp_valid),
+      .s_bld_rsp_rdata(s_bld_rsp_rdata),
+      .s_bld_rsp_err  (s_bld_rsp_err),
+      .bld_work_bank  (bld_work_bank),
       .dp_wr_en       (dp_wr_en),
       .dp_wr_addr     (dp_wr_addr),
       .dp_wr_data     (dp_wr_data)

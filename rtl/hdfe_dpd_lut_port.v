@@ -19,6 +19,15 @@ module hdfe_dpd_lut_port #(
     output wire                        s_lut_rsp_valid,
     output wire [`HDFE_AXI_DATA_W-1:0] s_lut_rsp_rdata,
     output wire                        s_lut_rsp_err,
+    input  wire                        s_bld_req_valid,
+    output wire                        s_bld_req_ready,
+    input  wire                        s_bld_req_write,
+    input  wire [                 8:0] s_bld_req_addr,
+    input  wire [`HDFE_AXI_DATA_W-1:0] s_bld_req_wdata,
+    output wire                        s_bld_rsp_valid,
+    output wire [`HDFE_AXI_DATA_W-1:0] s_bld_rsp_rdata,
+    output wire                        s_bld_rsp_err,
+    output wire                        bld_work_bank,
     output wire [         NUM_LUT-1:0] dp_wr_en,
     output wire [                 6:0] dp_wr_addr,
     output wire [                63:0] dp_wr_data
@@ -43,15 +52,23 @@ module hdfe_dpd_lut_port #(
   reg [2:0] state_reg;
   reg [2:0] state_next;
 
+  // bus and builder take turns when both wait
+  reg bld_turn_reg;
+  wire take_bld = s_bld_req_valid && (!s_lut_req_valid || bld_turn_reg);
+  wire req_write = take_bld ? s_bld_req_write : s_lut_req_write;
+  wire [8:0] req_addr = take_bld ? s_bld_req_addr : s_lut_req_addr;
+  wire [`HDFE_AXI_DATA_W-1:0] req_wdata = take_bld ? s_bld_req_wdata : s_lut_req_wdata;
+  wire [3:0] req_wen = take_bld ? 4'hf : s_lut_req_wen;
+
   // request fields
-  wire req_bank = s_lut_req_addr[8];
-  wire [3:0] req_lut = s_lut_req_addr[7:4];
-  wire req_accept = s_lut_req_valid && (state_reg == ST_IDLE);
+  wire req_bank = req_addr[8];
+  wire [3:0] req_lut = req_addr[7:4];
+  wire req_accept = (s_lut_req_valid || s_bld_req_valid) && (state_reg == ST_IDLE);
   wire lut_valid = ({1'b0, req_lut} < LUT_COUNT);
   wire read_refused = !path_rst_n || !lut_valid;
-  wire write_refused = read_refused || eng_owner || tok_busy ||
-      (req_bank == act_bank) || (req_bank == work_bank);
-  wire refused = s_lut_req_write ? write_refused : read_refused;
+  wire bank_busy = tok_busy || (req_bank == act_bank) || (req_bank == work_bank);
+  wire write_refused = read_refused || bank_busy || (take_bld ? !eng_owner : eng_owner);
+  wire refused = req_write ? write_refused : read_refused;
 
   reg [8:0] addr_reg;
   reg [`HDFE_AXI_DATA_W-1:0] wdata_reg;
@@ -63,9 +80,9 @@ module hdfe_dpd_lut_port #(
 
   always @(posedge clk) begin
     if (req_accept) begin
-      addr_reg  <= s_lut_req_addr;
-      wdata_reg <= s_lut_req_wdata;
-      wen_reg   <= s_lut_req_wen;
+      addr_reg  <= req_addr;
+      wdata_reg <= req_wdata;
+      wen_reg   <= req_wen;
     end
   end
 
@@ -90,8 +107,8 @@ module hdfe_dpd_lut_port #(
   );
 
   // the neighbour word holds entry 4q - 1 or 4q + 4, whichever the own word lacks
-  wire [MIRROR_ADDR_W-1:0] own_word = s_lut_req_addr[8:1];
-  wire [MIRROR_ADDR_W-1:0] neighbour_word = s_lut_req_addr[0] ? own_word + 1'b1 : own_word - 1'b1;
+  wire [MIRROR_ADDR_W-1:0] own_word = req_addr[8:1];
+  wire [MIRROR_ADDR_W-1:0] neighbour_word = req_addr[0] ? own_word + 1'b1 : own_word - 1'b1;
 
   always @(*) begin
     mirror_en   = 1'b0;
@@ -100,7 +117,7 @@ module hdfe_dpd_lut_port #(
     case (state_reg)
       ST_IDLE: begin
         mirror_en   = req_accept;
-        mirror_addr = s_lut_req_write ? neighbour_word : own_word;
+        mirror_addr = req_write ? neighbour_word : own_word;
       end
       ST_OWN: begin
         mirror_en = 1'b1;
@@ -180,7 +197,7 @@ module hdfe_dpd_lut_port #(
         if (req_accept) begin
           if (refused) begin
             state_next = ST_REFUSE;
-          end else if (s_lut_req_write) begin
+          end else if (req_write) begin
             state_next = ST_OWN;
           end else begin
             state_next = ST_READ;
@@ -200,6 +217,7 @@ module hdfe_dpd_lut_port #(
 
   reg                        rsp_valid_reg;
   reg                        rsp_err_reg;
+  reg                        rsp_bld_reg;
   reg [`HDFE_AXI_DATA_W-1:0] rsp_rdata_reg;
 
   always @(posedge clk) begin
@@ -208,8 +226,14 @@ module hdfe_dpd_lut_port #(
       count_reg     <= 3'd0;
       rsp_valid_reg <= 1'b0;
       rsp_err_reg   <= 1'b0;
+      rsp_bld_reg   <= 1'b0;
+      bld_turn_reg  <= 1'b0;
     end else begin
       state_reg <= state_next;
+      if (req_accept) begin
+        rsp_bld_reg  <= take_bld;
+        bld_turn_reg <= !take_bld;
+      end
       count_reg <= (state_reg == ST_WRITE) ? count_reg + 3'd1 : 3'd0;
       rsp_valid_reg <= (state_reg == ST_REFUSE) || (state_reg == ST_READ) ||
                        ((state_reg == ST_WRITE) && (count_reg == LAST_WORD));
@@ -225,9 +249,14 @@ module hdfe_dpd_lut_port #(
     end
   end
 
-  assign s_lut_req_ready = (state_reg == ST_IDLE);
-  assign s_lut_rsp_valid = rsp_valid_reg;
+  assign s_lut_req_ready = (state_reg == ST_IDLE) && !take_bld;
+  assign s_lut_rsp_valid = rsp_valid_reg && !rsp_bld_reg;
   assign s_lut_rsp_err   = rsp_err_reg;
   assign s_lut_rsp_rdata = rsp_rdata_reg;
+  assign s_bld_req_ready = (state_reg == ST_IDLE) && (!s_lut_req_valid || bld_turn_reg);
+  assign s_bld_rsp_valid = rsp_valid_reg && rsp_bld_reg;
+  assign s_bld_rsp_err   = rsp_err_reg;
+  assign s_bld_rsp_rdata = rsp_rdata_reg;
+  assign bld_work_bank   = work_bank;
 
 endmodule
