@@ -407,7 +407,8 @@ Output stage
 
 ``hdfe_tx_output`` applies the complex trim and the mute and unmute ramp to
 both samples of a pair and writes the pair into the egress buffer. The trim
-is applied first.
+is applied first. The pairs written to the egress buffer, which are the
+DAC beats, also feed the overpower detector and the power meter.
 
 Trim
 ~~~~
@@ -477,6 +478,85 @@ finishes within 34 cycles with ``adv`` high, which is far less than the
 latency from the ingress to the ramp register. It is therefore ready before
 the token that carries the new value arrives.
 
+Overpower detector
+~~~~~~~~~~~~~~~~~~
+
+DAC samples are numbered n from 0 after the path reset, pair b (the b-th
+pair written to the egress buffer) holding samples 2b and 2b + 1. The
+power of a sample y is formed exactly:
+
+.. code-block:: text
+
+   p(n) = y_I^2 + y_Q^2                     (0 to 2^31)
+
+The detector uses a working threshold T (``OVP_THRESH`` bits 31:0) and a
+working exponent k (``OVP_CTRL`` bits 2:0, values above 6 act as 6). Both
+are loaded from the active group when the pair carrying the token is
+written to the egress buffer, and that pair is the first checked with the
+new values. A path reset loads T = 0 and k = 0 until the forced token
+arrives, which reloads them. The detector fires on sample n when
+
+.. code-block:: text
+
+   T != 0   and   S(n) >= T * 2^k,   S(n) = sum over i = 0 to 2^k - 1 of p(n - i)
+
+with p(m) = 0 for m < 0, so the mean power of the last 2\ :sup:`k` samples
+has reached T. Both samples of every pair are checked. The sum S is at most
+2\ :sup:`37` and is formed without loss from a 38-bit running sum of p.
+The path reset clears the detector, so a sample whose check has not
+finished when the reset is asserted does not fire.
+
+Shutdown
+~~~~~~~~
+
+A fire on a sample of pair b sets the antenna's fault and puts the ramp
+into the shut state from pair b + 10 on, that is from the pair written to
+the egress buffer 10 beats after pair b. The fault and the shut state are
+set in the same cycle, so a fault cleared at once still shuts the output.
+In the shut state:
+
+* the working mute bit is set, and a token loads it set whatever
+  ``OUT_CTRL`` holds,
+* the gain moves down by d\ :sub:`s` = 2\ :sup:`27` per sample in place
+  of the working step d, following the mute formula of the ramp.
+
+With g the gain of sample 2b + 19, sample 2b + 20 + j therefore has gain
+max(g - (j + 1) 2\ :sup:`27`, 0). A full ramp takes 32 samples, and every
+sample from 2b + 51 on is exactly zero, within 51 samples of the firing
+sample. Samples 2b to 2b + 19 leave with the gain they would have had
+without the fire.
+
+The ramp stays in the shut state while the fault is set and leaves it at
+the first pair that reaches it with the fault clear and g = 0. The working
+mute bit is still set then, so the output stays zero until a token that
+is not forced reaches the ramp with ``OUT_CTRL`` bit 0 clear, which starts
+the normal unmute ramp with the working step. A path reset clears the shut
+state together with the rest of the ramp, and the state is entered again
+at once while the fault is set. A token that reaches the ramp in the shut
+state still loads the working step d, which is used once the antenna is
+unmuted.
+
+A fire while the fault is already set changes nothing. The fault itself
+and its clearing are described in ``doc/interface.rst``.
+
+Power meter
+~~~~~~~~~~~
+
+The meter uses p(n) of the same samples. A window of N samples may start
+on either sample of a pair. For a window ending on sample e the meter
+forms
+
+.. code-block:: text
+
+   POWER_SUM   = sum of p(n)                      (64 bits, exact)
+   POWER_PEAK  = max of p(n)                      (32 bits)
+   CCDF_COUNTi = count of n with p(n) >= CCDF_THRESHi, saturating at 2^32 - 1
+
+over n = e - N + 1 to e. The last sample of a window reaches the meter in
+the cycle of the third ``adv`` after its pair is written to the egress
+buffer, and the snapshot is taken at the end of that cycle. The window
+boundaries and the snapshot rules are given in ``doc/interface.rst``.
+
 Egress
 ~~~~~~
 
@@ -498,8 +578,8 @@ The egress buffer is a four-entry FIFO that drives ``m_axis_tdata`` and
      - high for one cycle with ``adv`` when the pair written carries the
        token bit or the flip bit, forced tokens included
    * - ``out_quiet``
-     - registered, high while the working mute bit is set or g is below
-       unity, updated with the ramp register
+     - registered, high while the overpower fault is set, the working mute
+       bit is set or g is below unity, updated with the ramp register
 
 A pair is written into the egress buffer 7 cycles with ``adv`` high after it
 was on ``s_data``: 3 for the trim and 4 for the ramp.

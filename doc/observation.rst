@@ -22,7 +22,8 @@ Schedule
 An antenna a is eligible in a cycle when all of these hold in that cycle:
 
 * ``OBS_ANT_CTRL`` bit 0 of the antenna is set,
-* ``out_quiet`` of the antenna is low (not muted and not ramping),
+* ``out_quiet`` of the antenna is low (not muted, not ramping and no
+  overpower fault),
 * ``path_rst_n`` of the antenna is high.
 
 A capture is wanted while ``OBS_CTRL`` bit 0 (continuous) is set or a
@@ -82,11 +83,24 @@ or after the 64-bit ``TDD_T0`` (unsigned compare). That strobe loads the
 counter with 0 and sets ``OBS_STATUS`` bit 3. Strobes before it leave the
 counter unaligned. After alignment every strobe advances the counter by
 one and wraps it to 0 after slot N - 1, where N is ``TDD_CTRL`` bits 5:0.
-A value of 0 acts as 1, and values above 40 act as 40. A strobe in cycle s
-sets the slot index used for symbol starts seen at a tap from cycle s + 3
-on. The alignment is cleared only by ``hw_rst_n``. Later writes to
-``TDD_T0`` do not realign the counter. Until the counter has been aligned
-no capture can start.
+A value of 0 acts as 1, and values above 40 act as 40. The alignment is
+cleared only by ``hw_rst_n``. Later writes to ``TDD_T0`` do not realign
+the counter. Until the counter has been aligned no capture can start.
+
+Slot labels
+~~~~~~~~~~~
+
+The ingress sets the start-of-slot bit on the first start of symbol
+accepted at or after a ``slot_strobe``. A start of slot accepted in cycle t
+belongs to the slot opened by the last strobe in cycle t or earlier. It
+takes that slot's index k, or no index if the counter was not aligned
+then, and the label travels with the samples in a queue of four entries
+per antenna. When the start of slot reaches the tap, the label becomes the
+slot of the antenna's tap. A symbol is thus judged by the pattern word of
+the slot its samples belong to, however long the path stalls or its input
+pauses. The queue needs a slot to span more than 150 input samples, and
+shorter slots are not supported. The antenna's path reset empties its
+queue.
 
 Symbol index
 ~~~~~~~~~~~~
@@ -99,17 +113,11 @@ stopping at 14. The index is unknown after the antenna's path reset until
 the next start of slot reaches the tap.
 
 The symbol that starts at the tap in cycle t is downlink when the index is
-known and below 14 and bit i of the ``DL_PATTERN`` word of slot k is set,
-with i the index at that symbol start and k the slot index for cycle t.
-``DL_PATTERN`` is read in cycle t - 1. Until the aligning strobe takes
-effect (three cycles after it) every symbol counts as not downlink.
-
-The slot counter follows the strobe, while the start of slot follows the
-samples through the path. The two meet only because the path latency in
-cycles is far shorter than one symbol, so no symbol start of the old slot
-reaches the tap between a strobe and the start of slot it marks. A path
-stall or input gap adds to the latency in cycles and can break this
-assumption for the symbol starts that follow it.
+known and below 14, the tap's slot has an index k, and bit i of the
+``DL_PATTERN`` word of slot k is set, with i the index at that symbol
+start. ``DL_PATTERN`` is read in cycle t - 1. A slot whose start of slot
+was accepted before the aligning strobe has no index, so all its symbols
+count as not downlink.
 
 Capture
 -------
@@ -373,6 +381,10 @@ slice.
      - in
      - 5 x ``NUM_ANT``, ``NUM_ANT``
      - tap sideband and valid
+   * - ``accept_sos``
+     - in
+     - ``NUM_ANT``
+     - a sample with start of symbol is accepted at the ingress
    * - ``out_quiet``, ``path_rst_n``
      - in
      - ``NUM_ANT``

@@ -52,15 +52,36 @@ module hdfe_apb_regs #(
     input  wire [                           `HDFE_APB_DATA_W-1:0] cap_discard_count,
     input  wire                                                   ev_cap_done,
     input  wire                                                   ev_cap_discard,
+    output wire                                                   eng_reg_sel,
+    output wire                                                   eng_reg_write,
+    output wire [                           `HDFE_APB_ADDR_W-1:0] eng_reg_addr,
+    output wire [                           `HDFE_APB_DATA_W-1:0] eng_reg_wdata,
+    output wire [                           `HDFE_APB_DATA_W-1:0] eng_reg_wmask,
+    input  wire [                           `HDFE_APB_DATA_W-1:0] eng_reg_rdata,
+    input  wire                                                   eng_reg_mapped,
+    input  wire                                                   eng_reg_wr_error,
+    input  wire [                                            3:0] ev_engine,
+    output wire [                                    NUM_ANT-1:0] ovp_clear,
+    input  wire [                                    NUM_ANT-1:0] ovp_fault,
+    input  wire [                                    NUM_ANT-1:0] ev_overpower,
+    output wire [                                 NUM_ANT*32-1:0] meter_len,
+    output wire [      NUM_ANT*`HDFE_CCDF_BINS*`HDFE_POWER_W-1:0] ccdf_thresh,
+    output wire [                                    NUM_ANT-1:0] meter_ready_clear,
+    output wire [                                    NUM_ANT-1:0] meter_overrun_clear,
+    input  wire [                                    NUM_ANT-1:0] meter_ready,
+    input  wire [                                    NUM_ANT-1:0] meter_overrun,
+    input  wire [                 NUM_ANT*`HDFE_METER_SNAP_W-1:0] meter_snap,
+    input  wire [                                    NUM_ANT-1:0] ev_meter,
     output wire                                                   irq
 );
 
   localparam DATA_W = `HDFE_APB_DATA_W;
-  localparam GRP_USED = `HDFE_GRP_MAPPED;
+  localparam GRP_USED = `HDFE_GRP_PROT_MAPPED;
   localparam GRP_USED_W = GRP_USED * DATA_W;
   localparam ANT_SLOTS = 4;
   localparam ANT_SHIFT = 10;
   localparam SLOT_W = `HDFE_SYMBOLS_PER_SLOT;
+  localparam BINS = `HDFE_CCDF_BINS;
   localparam COUNTER_LAST = `HDFE_ANT_STALL_CNT + 4 * (`HDFE_ANT_COUNTERS - 1);
   localparam [`HDFE_APB_ADDR_W-1:0] ANT_BASE = `HDFE_REG_ANT_BASE;
   localparam [ANT_SHIFT-1:0] SHADOW_OFF = `HDFE_ANT_SHADOW;
@@ -70,6 +91,8 @@ module hdfe_apb_regs #(
   localparam HAS_DELAY2 = NUM_LUT > 8;
   localparam [DATA_W-1:0] DEF_DELAY2 = HAS_DELAY2 ? `HDFE_DEF_DPD_DELAY : {DATA_W{1'b0}};
   localparam [GRP_USED_W-1:0] GRP_RESET = {
+    `HDFE_DEF_OVP_CTRL,
+    `HDFE_DEF_OVP_THRESH,
     `HDFE_DEF_OUT_RAMP,
     `HDFE_DEF_OUT_CTRL,
     `HDFE_DEF_TRIM,
@@ -89,8 +112,9 @@ module hdfe_apb_regs #(
   localparam [DATA_W-1:0] SOFT_RESET_MASK = ANT_BITS | (1 << `HDFE_SOFT_ENGINE_BIT);
   localparam [DATA_W-1:0] IRQ_MASK = (ANT_BITS << `HDFE_IRQ_REJECT_LSB) |
       (ANT_BITS << `HDFE_IRQ_REFUSE_LSB) | (ANT_BITS << `HDFE_IRQ_FLIPREF_LSB) |
-      (ANT_BITS << `HDFE_IRQ_LANDED_LSB) | (1 << `HDFE_IRQ_CAP_DONE) |
-      (1 << `HDFE_IRQ_CAP_DISCARD);
+      (ANT_BITS << `HDFE_IRQ_LANDED_LSB) | (ANT_BITS << `HDFE_IRQ_OVERPWR_LSB) |
+      (ANT_BITS << `HDFE_IRQ_METER_LSB) | (1 << `HDFE_IRQ_CAP_DONE) |
+      (1 << `HDFE_IRQ_CAP_DISCARD) | (32'hf << `HDFE_IRQ_ADAPT_HALT);
   localparam [DATA_W-1:0] OBS_CTRL_MASK = (1 << `HDFE_OBS_CONT_BIT) | (1 << `HDFE_OBS_HOLD_BIT);
   localparam [DATA_W-1:0] OBS_ANT_MASK = (1 << `HDFE_OBS_EN_BIT) |
       (((1 << `HDFE_OBS_DELAY_W) - 1) << `HDFE_OBS_DELAY_LSB);
@@ -119,6 +143,12 @@ module hdfe_apb_regs #(
                                      (addr < `HDFE_REG_DL_PATTERN + 4 * `HDFE_DL_SLOTS);
   wire [5:0] dl_index = addr[7:2];
 
+  // engine ranges, answered by the adaptation engine
+  wire eng_global = (addr >= `HDFE_REG_ENG_BASE) & (addr <= `HDFE_REG_ENG_LAST);
+  wire eng_ant = ant_space & ({30'd0, ant_sel} < NUM_ANT) & (ant_off >= `HDFE_ANT_COEF_MAP) &
+      (ant_off <= `HDFE_ANT_ADAPT_LAST);
+  wire eng_space = eng_global | eng_ant;
+
   function automatic [DATA_W-1:0] merge;
     input [DATA_W-1:0] old;
     input [DATA_W-1:0] data;
@@ -144,6 +174,8 @@ module hdfe_apb_regs #(
         reg [`HDFE_TIME_W-1:0] tag_reg;
         reg adapt_reg;
         reg [DATA_W-1:0] obs_ant_reg;
+        reg [DATA_W-1:0] meter_len_reg;
+        reg [BINS*DATA_W-1:0] ccdf_reg;
         reg [DATA_W-1:0] rdata;
         reg mapped;
         reg read_only;
@@ -157,6 +189,10 @@ module hdfe_apb_regs #(
         wire in_active = (ant_off[ANT_SHIFT-1:6] == ACTIVE_OFF[ANT_SHIFT-1:6]) & (word < GRP_USED);
         wire in_counter = (ant_off >= `HDFE_ANT_STALL_CNT) & (ant_off <= COUNTER_LAST);
         wire [2:0] counter_index = ant_off[4:2];
+        wire in_ccdf_thresh = (ant_off >= `HDFE_ANT_CCDF_THRESH) & (ant_off < `HDFE_ANT_CCDF_COUNT);
+        wire in_ccdf_count = (ant_off >= `HDFE_ANT_CCDF_COUNT) & (ant_off <= `HDFE_ANT_CCDF_LAST);
+        wire [2:0] bin_index = ant_off[4:2];
+        wire [`HDFE_METER_SNAP_W-1:0] snap = meter_snap[a*`HDFE_METER_SNAP_W+:`HDFE_METER_SNAP_W];
         wire [DATA_W-1:0] status = commit_status[a*DATA_W+:DATA_W];
         wire busy = sw_busy[a];
 
@@ -171,6 +207,16 @@ module hdfe_apb_regs #(
         wire tag_write = ant_write & ((ant_off == `HDFE_ANT_TAG_LO) | (ant_off == `HDFE_ANT_TAG_HI));
         wire shadow_write = ant_write & in_shadow;
 
+        // fault clear, refused while a commit could still unmute under the fault
+        wire fault_write = ant_write & (ant_off == `HDFE_ANT_OVP_STATUS) &
+            wr_data[`HDFE_OVP_FAULT_BIT];
+        wire fault_refused = fault_write & (status[`HDFE_CS_FLIGHT_BIT] | land_copy[a]);
+        wire meter_status_write = ant_write & (ant_off == `HDFE_ANT_METER_STATUS);
+
+        assign ovp_clear[a] = fault_write & ~fault_refused;
+        assign meter_ready_clear[a] = meter_status_write & wr_data[`HDFE_METER_READY_BIT];
+        assign meter_overrun_clear[a] = meter_status_write & wr_data[`HDFE_METER_OVERRUN_BIT];
+
         assign req_valid[a] = ctrl_write & ctrl_request & ~ctrl_bad & ~ctrl_flip_bad;
         assign req_cancel[a] = ctrl_write & ctrl_cancel & ~ctrl_request;
         assign req_mode[a*`HDFE_MODE_W+:`HDFE_MODE_W] = ctrl_mode;
@@ -179,7 +225,8 @@ module hdfe_apb_regs #(
         assign ant_refused[a] = ctrl_write & ctrl_bad;
         assign ant_flip_refused[a] = ctrl_write & ctrl_flip_bad;
         assign ant_wr_error[a] = (ctrl_write & (ctrl_bad | ctrl_flip_bad)) |
-                                 ((tag_write | shadow_write) & busy) | (ant_write & read_only);
+                                 ((tag_write | shadow_write) & busy) | (ant_write & read_only) |
+                                 fault_refused;
 
         // shadow write, one word
         always @* begin
@@ -199,6 +246,8 @@ module hdfe_apb_regs #(
             tag_reg <= {`HDFE_TIME_W{1'b0}};
             adapt_reg <= 1'b0;
             obs_ant_reg <= {DATA_W{1'b0}};
+            meter_len_reg <= `HDFE_DEF_METER_LEN;
+            ccdf_reg <= {(BINS * DATA_W) {1'b0}};
           end else begin
             if (shadow_write & ~busy) shadow_reg <= shadow_next;
             if (land_copy[a]) active_reg <= shadow_reg;
@@ -216,6 +265,13 @@ module hdfe_apb_regs #(
               adapt_reg <= s_apb_pwdata[0];
             if (ant_write & (ant_off == `HDFE_ANT_OBS_CTRL))
               obs_ant_reg <= merge(obs_ant_reg, s_apb_pwdata, wr_mask, OBS_ANT_MASK);
+            if (ant_write & (ant_off == `HDFE_ANT_METER_LEN))
+              meter_len_reg <= merge(meter_len_reg, s_apb_pwdata, wr_mask, {DATA_W{1'b1}});
+            for (write_word = 0; write_word < BINS; write_word = write_word + 1)
+            if (ant_write && in_ccdf_thresh && (bin_index == write_word[2:0]))
+              ccdf_reg[write_word*DATA_W+:DATA_W] <= merge(
+                  ccdf_reg[write_word*DATA_W+:DATA_W], s_apb_pwdata, wr_mask, {DATA_W{1'b1}}
+              );
           end
         end
 
@@ -232,6 +288,13 @@ module hdfe_apb_regs #(
             read_only = 1'b1;
             for (read_word = 0; read_word < GRP_USED; read_word = read_word + 1)
             if (word == read_word[3:0]) rdata = active_reg[read_word*DATA_W+:DATA_W];
+          end else if (in_ccdf_thresh) begin
+            for (read_word = 0; read_word < BINS; read_word = read_word + 1)
+            if (bin_index == read_word[2:0]) rdata = ccdf_reg[read_word*DATA_W+:DATA_W];
+          end else if (in_ccdf_count) begin
+            read_only = 1'b1;
+            for (read_word = 0; read_word < BINS; read_word = read_word + 1)
+            if (bin_index == read_word[2:0]) rdata = snap[(4+read_word)*DATA_W+:DATA_W];
           end else if (in_counter) begin
             read_only = 1'b1;
             for (read_word = 0; read_word < `HDFE_ANT_COUNTERS; read_word = read_word + 1)
@@ -256,6 +319,28 @@ module hdfe_apb_regs #(
               end
               `HDFE_ANT_ADAPT_CTRL: rdata[0] = adapt_reg;
               `HDFE_ANT_OBS_CTRL: rdata = obs_ant_reg;
+              `HDFE_ANT_OVP_STATUS: rdata[`HDFE_OVP_FAULT_BIT] = ovp_fault[a];
+              `HDFE_ANT_METER_STATUS: begin
+                rdata[`HDFE_METER_READY_BIT]   = meter_ready[a];
+                rdata[`HDFE_METER_OVERRUN_BIT] = meter_overrun[a];
+              end
+              `HDFE_ANT_METER_LEN: rdata = meter_len_reg;
+              `HDFE_ANT_METER_WINDOW: begin
+                rdata = snap[0+:DATA_W];
+                read_only = 1'b1;
+              end
+              `HDFE_ANT_POWER_SUM_LO: begin
+                rdata = snap[DATA_W+:DATA_W];
+                read_only = 1'b1;
+              end
+              `HDFE_ANT_POWER_SUM_HI: begin
+                rdata = snap[2*DATA_W+:DATA_W];
+                read_only = 1'b1;
+              end
+              `HDFE_ANT_POWER_PEAK: begin
+                rdata = snap[3*DATA_W+:DATA_W];
+                read_only = 1'b1;
+              end
               default: mapped = 1'b0;
             endcase
           end
@@ -268,6 +353,8 @@ module hdfe_apb_regs #(
         };
         assign adapt_en[a] = adapt_reg;
         assign obs_ant_ctrl[a*DATA_W+:DATA_W] = obs_ant_reg;
+        assign meter_len[a*DATA_W+:DATA_W] = meter_len_reg;
+        assign ccdf_thresh[a*BINS*DATA_W+:BINS*DATA_W] = ccdf_reg;
       end else begin : g_off
         assign ant_rdata[a*DATA_W+:DATA_W] = {DATA_W{1'b0}};
         assign ant_mapped[a] = 1'b0;
@@ -314,7 +401,10 @@ module hdfe_apb_regs #(
       (({{(DATA_W - NUM_ANT) {1'b0}}, ev_flipref | ant_flip_refused}) << `HDFE_IRQ_FLIPREF_LSB) |
       (({{(DATA_W - NUM_ANT) {1'b0}}, ev_landed}) << `HDFE_IRQ_LANDED_LSB) |
       ({{(DATA_W - 1) {1'b0}}, ev_cap_done} << `HDFE_IRQ_CAP_DONE) |
-      ({{(DATA_W - 1) {1'b0}}, ev_cap_discard} << `HDFE_IRQ_CAP_DISCARD);
+      ({{(DATA_W - 1) {1'b0}}, ev_cap_discard} << `HDFE_IRQ_CAP_DISCARD) |
+      ({{(DATA_W - 4) {1'b0}}, ev_engine} << `HDFE_IRQ_ADAPT_HALT) |
+      (({{(DATA_W - NUM_ANT) {1'b0}}, ev_overpower}) << `HDFE_IRQ_OVERPWR_LSB) |
+      (({{(DATA_W - NUM_ANT) {1'b0}}, ev_meter}) << `HDFE_IRQ_METER_LSB);
 
   always @* begin
     irq_status_next = irq_status_reg;
@@ -443,12 +533,21 @@ module hdfe_apb_regs #(
 
   // response
   wire [DATA_W-1:0] sel_ant_rdata = ant_rdata[ant_sel*DATA_W+:DATA_W];
-  wire sel_mapped = ant_space ? ant_mapped[ant_sel] : global_mapped;
-  wire sel_wr_error = ant_space ? ant_wr_error[ant_sel] : global_read_only;
+  wire [DATA_W-1:0] sel_rdata = eng_space ? eng_reg_rdata :
+      (ant_space ? sel_ant_rdata : global_rdata);
+  wire sel_mapped = eng_space ? eng_reg_mapped : (ant_space ? ant_mapped[ant_sel] : global_mapped);
+  wire sel_wr_error = eng_space ? eng_reg_wr_error :
+      (ant_space ? ant_wr_error[ant_sel] : global_read_only);
 
   assign s_apb_pready = 1'b1;
-  assign s_apb_prdata = apb_read ? (ant_space ? sel_ant_rdata : global_rdata) : {DATA_W{1'b0}};
+  assign s_apb_prdata = apb_read ? sel_rdata : {DATA_W{1'b0}};
   assign s_apb_pslverr = apb_access & (~sel_mapped | (wr_en & sel_wr_error));
+
+  assign eng_reg_sel = apb_access & eng_space;
+  assign eng_reg_write = s_apb_pwrite;
+  assign eng_reg_addr = addr;
+  assign eng_reg_wdata = s_apb_pwdata;
+  assign eng_reg_wmask = wr_mask;
 
   assign soft_path_rst = soft_reset_reg[NUM_ANT-1:0];
   assign soft_engine_rst = soft_reset_reg[`HDFE_SOFT_ENGINE_BIT];

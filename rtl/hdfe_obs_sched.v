@@ -20,6 +20,7 @@ module hdfe_obs_sched #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                   `HDFE_SB_W*NUM_ANT-1:0] cap_sb,
     input  wire [                              NUM_ANT-1:0] cap_valid,
+    input  wire [                              NUM_ANT-1:0] accept_sos,
     input  wire [                              NUM_ANT-1:0] out_quiet,
     input  wire [                              NUM_ANT-1:0] path_rst_n,
     input  wire                                             capture_start,
@@ -59,6 +60,7 @@ module hdfe_obs_sched #(
       .dl_pattern (dl_pattern),
       .cap_sb     (cap_sb),
       .cap_valid  (cap_valid),
+      .accept_sos (accept_sos),
       .path_rst_n (path_rst_n),
       .aligned    (aligned),
       .sym_dl     (tap_dl),

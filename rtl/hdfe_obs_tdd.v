@@ -15,6 +15,7 @@ module hdfe_obs_tdd #(
     input  wire [                   `HDFE_SB_W*NUM_ANT-1:0] cap_sb,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                              NUM_ANT-1:0] cap_valid,
+    input  wire [                              NUM_ANT-1:0] accept_sos,
     input  wire [                              NUM_ANT-1:0] path_rst_n,
     output wire                                             aligned,
     output wire [                              NUM_ANT-1:0] sym_dl,
@@ -26,6 +27,25 @@ module hdfe_obs_tdd #(
   localparam HALF_W = `HDFE_TIME_W / 2;
   localparam [SYM_W-1:0] SYM_BEYOND = `HDFE_SYMBOLS_PER_SLOT;
   localparam [SLOT_W-1:0] SLOT_LAST = `HDFE_DL_SLOTS - 1;
+  localparam WORD_W = `HDFE_SYMBOLS_PER_SLOT;
+  localparam LABEL_W = SLOT_W + 1;
+  localparam QUEUE_DEPTH = 4;
+  localparam PTR_W = 2;
+  localparam COUNT_W = 3;
+  localparam [COUNT_W-1:0] QUEUE_FULL = QUEUE_DEPTH;
+
+  // pattern word of a slot label, all uplink without an index
+  function automatic [WORD_W-1:0] label_word;
+    input [LABEL_W-1:0] label;
+    input [`HDFE_DL_SLOTS*WORD_W-1:0] pattern;
+    integer slot;
+    begin
+      label_word = {WORD_W{1'b0}};
+      for (slot = 0; slot < `HDFE_DL_SLOTS; slot = slot + 1)
+      if (label[SLOT_W] && label[SLOT_W-1:0] == slot[SLOT_W-1:0])
+        label_word = pattern[slot*WORD_W+:WORD_W];
+    end
+  endfunction
 
   // time compare, split over two stages
   reg  strobe_reg;
@@ -85,24 +105,9 @@ module hdfe_obs_tdd #(
 
   assign aligned = aligned_reg;
 
-  // pattern word of the current slot, all uplink until aligned
-  reg [`HDFE_SYMBOLS_PER_SLOT-1:0] slot_word_reg;
-  reg [`HDFE_SYMBOLS_PER_SLOT-1:0] slot_word_next;
-  integer slot;
+  // the counter two cycles on includes every strobe up to the acceptance
+  wire [LABEL_W-1:0] label_now = {aligned_reg, slot_reg};
 
-  always @(*) begin
-    slot_word_next = {`HDFE_SYMBOLS_PER_SLOT{1'b0}};
-    for (slot = 0; slot < `HDFE_DL_SLOTS; slot = slot + 1)
-    if (aligned_reg && slot_reg == slot[SLOT_W-1:0])
-      slot_word_next = dl_pattern[slot*`HDFE_SYMBOLS_PER_SLOT+:`HDFE_SYMBOLS_PER_SLOT];
-  end
-
-  always @(posedge clk) begin
-    if (!hw_rst_n) slot_word_reg <= {`HDFE_SYMBOLS_PER_SLOT{1'b0}};
-    else slot_word_reg <= slot_word_next;
-  end
-
-  // symbol index at each tap
   genvar ant;
   generate
     for (ant = 0; ant < NUM_ANT; ant = ant + 1) begin : g_ant
@@ -113,10 +118,67 @@ module hdfe_obs_tdd #(
       wire             known_now;
       wire             sym_start;
       wire             slot_start;
+      wire             path_clear = !hw_rst_n || !path_rst_n[ant];
 
       assign sym_start  = cap_valid[ant] & cap_sb[ant*`HDFE_SB_W+`HDFE_SB_SOS];
       assign slot_start = cap_sb[ant*`HDFE_SB_W+`HDFE_SB_SOT];
       assign known_now  = slot_start | known_reg;
+
+      // starts of slot accepted at the ingress, marked as the ingress marks them
+      reg strobe_seen_reg;
+      reg [2:1] sot_delay_reg;
+      wire sot_accept = accept_sos[ant] & (strobe_seen_reg | slot_strobe);
+
+      always @(posedge clk) begin
+        if (!hw_rst_n) strobe_seen_reg <= 1'b0;
+        else if (accept_sos[ant]) strobe_seen_reg <= 1'b0;
+        else if (slot_strobe) strobe_seen_reg <= 1'b1;
+      end
+
+      always @(posedge clk) begin
+        if (path_clear) sot_delay_reg <= 2'b00;
+        else sot_delay_reg <= {sot_delay_reg[1], sot_accept};
+      end
+
+      // slot labels in flight between the ingress and the tap
+      reg [LABEL_W-1:0] queue_reg[0:QUEUE_DEPTH-1];
+      reg [PTR_W-1:0] wr_ptr_reg;
+      reg [PTR_W-1:0] rd_ptr_reg;
+      reg [COUNT_W-1:0] count_reg;
+      reg [LABEL_W-1:0] tap_label_reg;
+      reg [WORD_W-1:0] head_word_reg;
+      reg [WORD_W-1:0] tap_word_reg;
+      integer entry;
+
+      wire filled = (count_reg != {COUNT_W{1'b0}});
+      wire [LABEL_W-1:0] head_label = filled ? queue_reg[rd_ptr_reg] : {LABEL_W{1'b0}};
+      wire push = sot_delay_reg[2] & (count_reg != QUEUE_FULL);
+      wire tap_sot = sym_start & slot_start;
+      wire pop = tap_sot & filled;
+      wire [LABEL_W-1:0] tap_label_next = tap_sot ? head_label : tap_label_reg;
+
+      always @(posedge clk) begin
+        if (path_clear) begin
+          wr_ptr_reg    <= {PTR_W{1'b0}};
+          rd_ptr_reg    <= {PTR_W{1'b0}};
+          count_reg     <= {COUNT_W{1'b0}};
+          tap_label_reg <= {LABEL_W{1'b0}};
+          head_word_reg <= {WORD_W{1'b0}};
+          tap_word_reg  <= {WORD_W{1'b0}};
+          for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1)
+          queue_reg[entry] <= {LABEL_W{1'b0}};
+        end else begin
+          if (push) queue_reg[wr_ptr_reg] <= label_now;
+          wr_ptr_reg <= wr_ptr_reg + {{(PTR_W - 1) {1'b0}}, push};
+          rd_ptr_reg <= rd_ptr_reg + {{(PTR_W - 1) {1'b0}}, pop};
+          count_reg <= count_reg + {{(COUNT_W - 1) {1'b0}}, push} - {{(COUNT_W - 1) {1'b0}}, pop};
+          tap_label_reg <= tap_label_next;
+          head_word_reg <= label_word(head_label, dl_pattern);
+          tap_word_reg <= label_word(tap_label_next, dl_pattern);
+        end
+      end
+
+      wire [WORD_W-1:0] slot_word = slot_start ? head_word_reg : tap_word_reg;
 
       always @(*) begin
         if (slot_start) index_now = {SYM_W{1'b0}};
@@ -126,7 +188,7 @@ module hdfe_obs_tdd #(
 
       always @(*) begin
         downlink = 1'b0;
-        if (known_now && index_now < SYM_BEYOND) downlink = slot_word_reg[index_now];
+        if (known_now && index_now < SYM_BEYOND) downlink = slot_word[index_now];
       end
 
       always @(posedge clk) begin

@@ -6,6 +6,8 @@ module hdfe_out_ramp (
     input  wire                   adv,
     input  wire                   act_mute,
     input  wire [           32:0] act_step,
+    input  wire                   shut_set,
+    input  wire                   fault,
     input  wire [`HDFE_DAC_W-1:0] s_data,
     input  wire [ `HDFE_SB_W-1:0] s_sb,
     output wire [`HDFE_DAC_W-1:0] m_data,
@@ -20,22 +22,25 @@ module hdfe_out_ramp (
   localparam integer PRODUCT_W = 2 * SAMPLE_W;
   localparam [GAIN_W-1:0] UNITY = {1'b1, {(GAIN_W - 1) {1'b0}}};
   localparam [GAIN_W-1:0] STEP_RESET = 33'h0_0400_0000;
+  localparam [GAIN_W-1:0] SHUT_STEP = `HDFE_OVP_SHUT_STEP;
 
   // working mute and step, a forced token never clears the mute
   reg mute_reg;
   reg [GAIN_W-1:0] step_reg;
+  reg shut_reg;
 
   wire token = s_sb[`HDFE_SB_TOK];
   wire forced = s_sb[`HDFE_SB_FORCE];
-  wire mute_next = token ? (act_mute | (forced & mute_reg)) : mute_reg;
+  wire mute_next = shut_reg | (token ? (act_mute | (forced & mute_reg)) : mute_reg);
   wire [GAIN_W-1:0] step_next = token ? act_step : step_reg;
+  wire [GAIN_W-1:0] step_use = shut_reg ? SHUT_STEP : step_next;
 
   // gains of the earlier and later sample
   reg [GAIN_W-1:0] gain_early_reg;
   reg [GAIN_W-1:0] gain_late_reg;
 
   wire [WIDE_W-1:0] gain_wide = {2'b00, gain_late_reg};
-  wire [WIDE_W-1:0] step_wide = {2'b00, step_next};
+  wire [WIDE_W-1:0] step_wide = {2'b00, step_use};
   wire [WIDE_W-1:0] down_one = gain_wide - step_wide;
   wire [WIDE_W-1:0] down_two = gain_wide - {step_wide[WIDE_W-2:0], 1'b0};
   wire [WIDE_W-1:0] up_one = gain_wide + step_wide;
@@ -51,6 +56,14 @@ module hdfe_out_ramp (
 
   reg quiet_reg;
   wire quiet_next = mute_next | (gain_late_next != UNITY);
+
+  // The shut state is set by the fire itself, so a fault cleared at once
+  // still takes the gain down to zero.
+  always @(posedge clk) begin
+    if (!rst_n) shut_reg <= 1'b0;
+    else if (shut_set | fault) shut_reg <= 1'b1;
+    else if (adv & (gain_late_reg == {GAIN_W{1'b0}})) shut_reg <= 1'b0;
+  end
 
   // gain levels with 15 fraction bits, rounded half up
   reg [LEVEL_W-1:0] level_reg[0:1];
@@ -128,6 +141,6 @@ module hdfe_out_ramp (
 
   assign m_data    = {lane_out[1], lane_out[0]};
   assign m_sb      = sb_reg[4];
-  assign out_quiet = quiet_reg;
+  assign out_quiet = quiet_reg | fault;
 
 endmodule

@@ -1,22 +1,31 @@
 `include "hdfe_defs.vh"
 
 module hdfe_tx_output (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   adv,
-    // only the TRIM, OUT_CTRL and OUT_RAMP words are used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`HDFE_GRP_W-1:0] act_grp,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [`HDFE_DAC_W-1:0] s_data,
-    input  wire [ `HDFE_SB_W-1:0] s_sb,
-    output wire [`HDFE_DAC_W-1:0] m_axis_tdata,
-    output wire                   m_axis_tvalid,
-    input  wire                   m_axis_tready,
-    output wire                   room_q,
-    output wire                   exit_tok,
-    output wire                   exit_flip,
-    output wire                   out_quiet
+    input  wire                                     clk,
+    input  wire                                     hw_rst_n,
+    input  wire                                     rst_n,
+    input  wire                                     adv,
+    input  wire [                  `HDFE_GRP_W-1:0] act_grp,
+    input  wire [                  `HDFE_DAC_W-1:0] s_data,
+    input  wire [                   `HDFE_SB_W-1:0] s_sb,
+    output wire [                  `HDFE_DAC_W-1:0] m_axis_tdata,
+    output wire                                     m_axis_tvalid,
+    input  wire                                     m_axis_tready,
+    output wire                                     room_q,
+    output wire                                     exit_tok,
+    output wire                                     exit_flip,
+    output wire                                     out_quiet,
+    input  wire                                     fault_clear,
+    output wire                                     fault,
+    output wire                                     ev_overpower,
+    input  wire [                             31:0] meter_len,
+    input  wire [`HDFE_CCDF_BINS*`HDFE_POWER_W-1:0] ccdf_thresh,
+    input  wire                                     ready_clear,
+    input  wire                                     overrun_clear,
+    output wire                                     meter_ready,
+    output wire                                     meter_overrun,
+    output wire [           `HDFE_METER_SNAP_W-1:0] meter_snap,
+    output wire                                     ev_meter
 );
 
   wire [                31:0] act_trim = act_grp[`HDFE_GRP_TRIM*32+:32];
@@ -28,6 +37,12 @@ module hdfe_tx_output (
   wire [     `HDFE_DAC_W-1:0] ramp_data;
   wire [      `HDFE_SB_W-1:0] ramp_sb;
   wire [                32:0] ramp_step;
+  wire                        ovp_fire;
+  wire [   `HDFE_POWER_W-1:0] power_early;
+  wire [   `HDFE_POWER_W-1:0] power_late;
+  wire [     `HDFE_POWER_W:0] pair_sum;
+  wire [   `HDFE_POWER_W-1:0] sum_early;
+  wire [   `HDFE_POWER_W-1:0] sum_late;
 
   // ready only matters to the checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -60,6 +75,8 @@ module hdfe_tx_output (
       .adv      (adv),
       .act_mute (act_mute),
       .act_step (ramp_step),
+      .shut_set (ovp_fire),
+      .fault    (fault),
       .s_data   (trim_data),
       .s_sb     (trim_sb),
       .m_data   (ramp_data),
@@ -79,6 +96,54 @@ module hdfe_tx_output (
       .room_q       (room_q),
       .exit_tok     (exit_tok),
       .exit_flip    (exit_flip)
+  );
+
+  // power of the DAC samples
+  hdfe_out_power u_power (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .adv        (adv),
+      .s_data     (ramp_data),
+      .power_early(power_early),
+      .power_late (power_late),
+      .pair_sum   (pair_sum),
+      .sum_early  (sum_early),
+      .sum_late   (sum_late)
+  );
+
+  hdfe_out_ovp u_ovp (
+      .clk         (clk),
+      .hw_rst_n    (hw_rst_n),
+      .rst_n       (rst_n),
+      .adv         (adv),
+      .push_tok    (ramp_sb[`HDFE_SB_TOK]),
+      .act_grp     (act_grp),
+      .pair_sum    (pair_sum),
+      .sum_early   (sum_early),
+      .fault_clear (fault_clear),
+      .fire        (ovp_fire),
+      .fault       (fault),
+      .ev_overpower(ev_overpower)
+  );
+
+  hdfe_out_meter u_meter (
+      .clk          (clk),
+      .hw_rst_n     (hw_rst_n),
+      .rst_n        (rst_n),
+      .adv          (adv),
+      .power_early  (power_early),
+      .power_late   (power_late),
+      .pair_sum     (pair_sum),
+      .sum_early    (sum_early),
+      .sum_late     (sum_late),
+      .meter_len    (meter_len),
+      .ccdf_thresh  (ccdf_thresh),
+      .ready_clear  (ready_clear),
+      .overrun_clear(overrun_clear),
+      .meter_ready  (meter_ready),
+      .meter_overrun(meter_overrun),
+      .meter_snap   (meter_snap),
+      .ev_meter     (ev_meter)
   );
 
 endmodule

@@ -42,12 +42,32 @@ module hdfe_tx_path #(
     output wire                        s_lut_rsp_valid,
     output wire [`HDFE_AXI_DATA_W-1:0] s_lut_rsp_rdata,
     output wire                        s_lut_rsp_err,
+    input  wire                        s_bld_req_valid,
+    output wire                        s_bld_req_ready,
+    input  wire                        s_bld_req_write,
+    input  wire [                 8:0] s_bld_req_addr,
+    input  wire [`HDFE_AXI_DATA_W-1:0] s_bld_req_wdata,
+    output wire                        s_bld_rsp_valid,
+    output wire [`HDFE_AXI_DATA_W-1:0] s_bld_rsp_rdata,
+    output wire                        s_bld_rsp_err,
+    output wire                        bld_work_bank,
     output wire [     `HDFE_DAC_W-1:0] cap_x,
     output wire [     `HDFE_DAC_W-1:0] cap_u,
     output wire [      `HDFE_SB_W-1:0] cap_sb,
     output wire                        cap_valid,
     output wire                        out_quiet,
-    output wire [ `HDFE_ANT_COUNTERS*32-1:0] counters
+    output wire [ `HDFE_ANT_COUNTERS*32-1:0] counters,
+    input  wire                        ovp_clear,
+    output wire                        ovp_fault,
+    output wire                        ev_overpower,
+    input  wire [                31:0] meter_len,
+    input  wire [`HDFE_CCDF_BINS*`HDFE_POWER_W-1:0] ccdf_thresh,
+    input  wire                        meter_ready_clear,
+    input  wire                        meter_overrun_clear,
+    output wire                        meter_ready,
+    output wire                        meter_overrun,
+    output wire [`HDFE_METER_SNAP_W-1:0] meter_snap,
+    output wire                        ev_meter
 );
 
   localparam integer STAGE_COUNT = 2;
@@ -289,7 +309,16 @@ module hdfe_tx_path #(
       .s_lut_req_wen  (s_lut_req_wen),
       .s_lut_rsp_valid(s_lut_rsp_valid),
       .s_lut_rsp_rdata(s_lut_rsp_rdata),
-      .s_lut_rsp_err  (s_lut_rsp_err)
+      .s_lut_rsp_err  (s_lut_rsp_err),
+      .s_bld_req_valid(s_bld_req_valid),
+      .s_bld_req_ready(s_bld_req_ready),
+      .s_bld_req_write(s_bld_req_write),
+      .s_bld_req_addr (s_bld_req_addr),
+      .s_bld_req_wdata(s_bld_req_wdata),
+      .s_bld_rsp_valid(s_bld_rsp_valid),
+      .s_bld_rsp_rdata(s_bld_rsp_rdata),
+      .s_bld_rsp_err  (s_bld_rsp_err),
+      .bld_work_bank  (bld_work_bank)
   );
 
   assign cap_valid = adv[6];
@@ -297,6 +326,7 @@ module hdfe_tx_path #(
   // output stage
   hdfe_tx_output u_output (
       .clk          (clk),
+      .hw_rst_n     (hw_rst_n),
       .rst_n        (rst_n),
       .adv          (adv[7]),
       .act_grp      (act_grp),
@@ -308,7 +338,18 @@ module hdfe_tx_path #(
       .room_q       (egress_room_q),
       .exit_tok     (exit_tok),
       .exit_flip    (exit_flip),
-      .out_quiet    (out_quiet)
+      .out_quiet    (out_quiet),
+      .fault_clear  (ovp_clear),
+      .fault        (ovp_fault),
+      .ev_overpower (ev_overpower),
+      .meter_len    (meter_len),
+      .ccdf_thresh  (ccdf_thresh),
+      .ready_clear  (meter_ready_clear),
+      .overrun_clear(meter_overrun_clear),
+      .meter_ready  (meter_ready),
+      .meter_overrun(meter_overrun),
+      .meter_snap   (meter_snap),
+      .ev_meter     (ev_meter)
   );
 
   assign counters = {sat_count, clip_count, cfr2_miss, cfr1_miss, gap_count, stall_count};

@@ -1,3 +1,4 @@
+import os
 import shutil
 import subprocess
 from pathlib import Path
@@ -5,7 +6,7 @@ from pathlib import Path
 import pytest
 
 ROOT = Path(__file__).resolve().parents[2]
-BUILD = ROOT / "build" / "obs"
+BUILD = ROOT / "build" / "prot" / "obs"
 
 RTL = [
     "rtl/hdfe_obs_tdd.v",
@@ -26,7 +27,9 @@ def simulator(request):
     if shutil.which("verilator") is None:
         pytest.fail("verilator is not on PATH")
     num_ant = request.param
-    obj = BUILD / f"obj_ant{num_ant}"
+    # each xdist worker builds its own copy
+    worker = os.environ.get("PYTEST_XDIST_WORKER", "main")
+    obj = BUILD / f"obj_ant{num_ant}_{worker}"
     BUILD.mkdir(parents=True, exist_ok=True)
     command = [
         "verilator", "--binary", "--timing", "--assert",
@@ -37,7 +40,7 @@ def simulator(request):
         "--top-module", "tb_obs",
         "-Mdir", str(obj),
         "-o", "tb_obs",
-        "-j", "0", "--build-jobs", "8",
+        "-j", "2", "--build-jobs", "2",
     ] + [str(ROOT / path) for path in RTL]
     result = subprocess.run(command, cwd=BUILD, capture_output=True, text=True)
     assert result.returncode == 0, result.stdout[-4000:] + result.stderr[-4000:]

@@ -1,5 +1,6 @@
 import importlib.util
 import math
+import os
 import shutil
 import subprocess
 from pathlib import Path
@@ -8,7 +9,7 @@ import numpy as np
 import pytest
 
 ROOT = Path(__file__).resolve().parents[2]
-BUILD = ROOT / "build" / "out"
+BUILD = ROOT / "build" / "prot" / "out"
 INCLUDE = ROOT / "rtl" / "include"
 
 BENCHES = {
@@ -25,6 +26,9 @@ BENCHES = {
         "rtl/hdfe_out_step.v",
         "rtl/hdfe_out_ramp.v",
         "rtl/hdfe_out_egress.v",
+        "rtl/hdfe_out_power.v",
+        "rtl/hdfe_out_ovp.v",
+        "rtl/hdfe_out_meter.v",
         "rtl/check/hdfe_out_check.sv",
         "dv/unit/out/tb_tx_output.sv",
     ],
@@ -152,7 +156,9 @@ class OutModel:
 # builds and runs
 
 def verilate(name):
-    obj = BUILD / f"obj_{name}"
+    # each xdist worker builds its own copy
+    worker = os.environ.get("PYTEST_XDIST_WORKER", "main")
+    obj = BUILD / f"obj_{name}_{worker}"
     if obj.exists():
         shutil.rmtree(obj)
     command = [
@@ -410,7 +416,8 @@ def test_output_stage(binaries, seed, stall):
     pairs = 8000
     case = out_case(rng, pairs)
     directory = case_dir(f"out_seed{seed}")
-    lines = [f"{t:08x}{c:08x}{length:08x}{sb:02x}{w:016x}" for t, c, length, sb, w in case]
+    lines = [f"{0:08x}{0:08x}{t:08x}{c:08x}{length:08x}{sb:02x}{w:016x}"
+             for t, c, length, sb, w in case]
     (directory / "in.hex").write_text("\n".join(lines) + "\n")
     rows = run(binaries["tb_tx_output"], directory,
                [f"+pairs={pairs}", f"+stall={stall}", f"+ready={stall}"],
@@ -432,3 +439,301 @@ def test_output_stage(binaries, seed, stall):
         assert int(row[1], 16) == expect[k], f"beat {k}: {row[1]} != {expect[k]:016x}"
     nonzero = sum(1 for value in expect if value)
     assert nonzero > pairs // 4
+
+
+
+# overpower shutdown and power meter, written from the datapath and
+# interface documents
+
+SHUT_DELAY = 10
+SHUT_STEP = 1 << 27
+FIRE_STAGE = 5
+METER_STAGE = 3
+BINS = 8
+
+
+def pair_powers(word):
+    powers = []
+    for lane in range(2):
+        i, q = unpack(word >> (32 * lane))
+        powers.append(i * i + q * q)
+    return powers
+
+
+def prot_model(rows, clear_at):
+    """Output pairs by push index m, with the shutdown.
+
+    Input pair i is pushed as pair i + OUT_LATENCY. The bench clears the
+    fault in the cycle of push clear_at, while the ramp takes pair
+    clear_at + 4, so pairs from clear_at + 5 on see the fault clear.
+    """
+    count = len(rows) + OUT_LATENCY
+    out = [0] * count
+    power = np.zeros(2 * count, dtype=np.int64)
+    fire = [False] * count
+    fault_seen = [False] * count
+    settings = [(0, 0)] * count
+    thresh, exponent = 0, 0
+    for m in range(OUT_LATENCY, count):
+        ovp_ctrl, ovp_thresh, _, _, _, sb, _ = rows[m - OUT_LATENCY]
+        if sb & SB_TOK:
+            thresh, exponent = ovp_thresh, min(ovp_ctrl & 7, 6)
+        settings[m] = (thresh, exponent)
+
+    trim, mute, step, gain = 0x4000, 1, ramp_step(64), 0
+    shut, fault = False, False
+    for r in range(OUT_LATENCY, count):
+        # the fault register in the cycle the ramp takes pair r
+        if r - SHUT_DELAY >= 0 and fire[r - SHUT_DELAY]:
+            fault = True
+        elif clear_at is not None and r == clear_at + 5:
+            fault = False
+        fault_seen[r] = fault
+        if fault:
+            shut = True
+
+        _, _, t, c, length, sb, word = rows[r - OUT_LATENCY]
+        if sb & SB_TOK:
+            trim = t
+            step = ramp_step(length)
+            loaded = c & 1
+            mute = (loaded | mute) if sb & SB_FORCE else loaded
+        if shut:
+            mute = 1
+        use = SHUT_STEP if shut else step
+        before = gain
+        gains = []
+        for _ in range(2):
+            gain = max(gain - use, 0) if mute else min(gain + use, UNITY)
+            gains.append(gain)
+        value = 0
+        for lane in range(2):
+            i, q = unpack(word >> (32 * lane))
+            ti, tq = trim_model(i, q, trim)
+            value |= pack(ramp_apply(ti, gains[lane]), ramp_apply(tq, gains[lane])) << (32 * lane)
+        out[r] = value
+        power[2 * r:2 * r + 2] = pair_powers(value)
+
+        thresh_r, exponent_r = settings[r]
+        if thresh_r:
+            width = 1 << exponent_r
+            for n in (2 * r, 2 * r + 1):
+                if int(power[max(0, n - width + 1):n + 1].sum()) >= thresh_r * width:
+                    fire[r] = True
+
+        # shut state for pair r + 1
+        fire_now = r - 9 >= 0 and fire[r - 9]
+        shut = fire_now or fault or (shut and before != 0)
+    return out, fire, fault_seen, power
+
+
+def meter_windows(power, length, pushes):
+    """Every window the meter closes before the bench stops advancing."""
+    windows = []
+    start = 0
+    total = 2 * pushes
+    while start + length <= total:
+        last = start + length - 1
+        pair = last // 2
+        if pair + METER_STAGE < pushes:
+            windows.append((pair, start, last))
+        start += length
+    return windows
+
+
+def ovp_rows(rng, pairs):
+    """Moderate noise with full-scale bursts, 6 pairs of sideband noise."""
+    rows = []
+    for n in range(pairs):
+        word = 0
+        burst = (n % 1500) in range(1200, 1200 + int(rng.integers(2, 30)))
+        scale = 32767 if burst else 6000
+        for lane in range(2):
+            i = int(rng.integers(-scale, scale + 1))
+            q = int(rng.integers(-scale, scale + 1))
+            word |= pack(i, q) << (32 * lane)
+        rows.append([0, 0, 0x4000, 1, 64, int(rng.integers(0, 4)), word])
+    return rows
+
+
+def place_tokens(rows, tokens):
+    """Give every token its settings in the rows the bench shows as the active group.
+
+    The bench's active group follows the waiting input pair, so a token at
+    input pair i needs its settings from about 34 pairs ahead (the step
+    divider) to i + 7 (the egress). tokens maps a pair to (settings, forced).
+    """
+    order = sorted(tokens)
+    previous = None
+    for index, pair in enumerate(order):
+        settings, forced = tokens[pair]
+        low = pair - 40 if previous is None else max(previous + 8, pair - 40)
+        later = order[index + 1] if index + 1 < len(order) else len(rows)
+        for n in range(low, later):
+            if n < len(rows):
+                rows[n][:5] = list(settings)
+        rows[pair][5] |= SB_TOK | (SB_FLIP | SB_FORCE if forced else 0)
+        if previous is not None:
+            assert pair - previous >= 8
+            if pair - previous < 48:
+                assert tokens[previous][0][4] == settings[4], "close tokens need one ramp length"
+        previous = pair
+    return rows
+
+
+def base_tokens(exponent, thresh):
+    return {40: ((0, 0, 0x4000, 0, 64), True), 100: ((exponent, thresh, 0x4000, 0, 64), False)}
+
+
+def run_ovp_case(binaries, name, rows, clear_at, meter_len, thresholds, seed, stall, ack):
+    directory = case_dir(name)
+    lines = [f"{oc:08x}{ot:08x}{t:08x}{c:08x}{length:08x}{sb:02x}{w:016x}"
+             for oc, ot, t, c, length, sb, w in rows]
+    (directory / "in.hex").write_text("\n".join(lines) + "\n")
+    args = [f"+pairs={len(rows)}", f"+stall={stall}", f"+ready={stall}",
+            f"+meterlen={meter_len}", f"+ack={ack}"]
+    args += [f"+ccdf{bin}={value}" for bin, value in enumerate(thresholds)]
+    if clear_at is not None:
+        args.append(f"+clear={clear_at}")
+    return run(binaries["tb_tx_output"], directory, args, seed, "TB_TX_OUTPUT PASS")
+
+
+def check_ovp(rows, log, clear_at):
+    out, fire, fault_seen, power = prot_model(rows, clear_at)
+    pushes = [row for row in log if row[0] == "push"]
+    beats = [int(row[1], 16) for row in log if row[0] == "beat"]
+    assert len(pushes) == len(rows)
+    for k, value in enumerate(beats):
+        assert value == out[k], f"beat {k}: {value:016x} != {out[k]:016x}"
+
+    # one event per fire that finds the fault clear
+    expect_events = [m + FIRE_STAGE for m in range(len(fire) - 9)
+                     if fire[m] and not fault_seen[m + 9] and m + FIRE_STAGE < len(rows)]
+    events = [int(row[1]) for row in log if row[0] == "fire"]
+    assert events == expect_events
+
+    # every fire zeroes the output from 64 samples on until the next unmute
+    for m in [e - FIRE_STAGE for e in events]:
+        for k in range(m + 32, min(m + 40, len(beats))):
+            assert beats[k] == 0, f"pair {k} after the fire at pair {m}"
+    return out, fire, power, events
+
+
+def check_meter(log, power, meter_len, thresholds, pushes):
+    length = max(meter_len, 2)
+    windows = {pair: (start, last) for pair, start, last in meter_windows(power, length, pushes)}
+    snaps = [int(row[1]) for row in log if row[0] == "snap"]
+    contents = [[int(v) for v in row[1:]] for row in log if row[0] == "window"]
+    assert len(snaps) == len(contents)
+    assert snaps, "no snapshot taken"
+    for at, got in zip(snaps, contents):
+        pair = at - METER_STAGE
+        assert pair in windows, f"snapshot at push {at} closes no window"
+        start, last = windows[pair]
+        part = power[start:last + 1]
+        expect = [length, int(part.sum()), int(part.max())]
+        expect += [min(int((part >= value).sum()), 2 ** 32 - 1) for value in thresholds]
+        assert got == expect, f"window {start} to {last}: {got} != {expect}"
+    status = [row for row in log if row[0] == "status"][-1]
+    dropped = len(windows) - len(snaps)
+    assert dropped >= 0
+    assert int(status[2]) == (1 if dropped else 0)
+
+
+def ccdf_levels(rng):
+    levels = [0, 1 << 31, (1 << 31) + 1, int(rng.integers(1, 1 << 20))]
+    levels += [int(v) for v in rng.integers(1 << 24, 1 << 31, BINS - len(levels))]
+    return levels
+
+
+OVP_CASES = [(1, 0, 0), (2, 30, 2), (3, 60, 5), (4, 20, 6)]
+
+
+@pytest.mark.parametrize("seed,stall,exponent", OVP_CASES)
+def test_overpower_shutdown(binaries, seed, stall, exponent):
+    """fires on bursts, ramps to zero, holds through commits until cleared and unmuted"""
+    rng = np.random.default_rng(300 + seed)
+    pairs = 5000
+    thresh = int(rng.integers(300_000_000, 600_000_000)) >> (exponent // 3)
+    tokens = base_tokens(exponent, thresh)
+    data = ovp_rows(rng, pairs)
+    rows = place_tokens([list(row) for row in data], tokens)
+    _, fire, _, _ = prot_model(rows, None)
+    first = next(m for m in range(len(fire)) if fire[m])
+
+    # a commit lands on the firing pair and unmutes with a long ramp, another
+    # lands during the shutdown ramp, a third before the clear
+    on_fire = first - OUT_LATENCY
+    tokens[on_fire] = ((exponent, thresh, 0x4000, 0, 5000), False)
+    tokens[on_fire + 12] = ((exponent, thresh, 0x3800, 0, 5000), False)
+    clear_at = first + 300
+    tokens[clear_at - OUT_LATENCY - 60] = ((exponent, thresh, 0x4000, 0, 200), False)
+    unmute = clear_at - OUT_LATENCY + 100
+    tokens[unmute] = ((exponent, thresh, 0x4000, 0, 64), False)
+    rows = place_tokens([list(row) for row in data], tokens)
+    _, fire, _, _ = prot_model(rows, None)
+    assert next(m for m in range(len(fire)) if fire[m]) == first
+
+    log = run_ovp_case(binaries, f"ovp_seed{seed}", rows, clear_at, 4096, [0] * BINS,
+                       seed, stall, 2)
+    out, fire, power, events = check_ovp(rows, log, clear_at)
+    assert len(events) >= 2
+    assert events[0] == first + FIRE_STAGE
+
+    # zero from the fire until the commit after the clear reaches the ramp
+    ramp_pair = unmute + OUT_LATENCY
+    assert all(out[k] == 0 for k in range(first + 26, ramp_pair))
+    assert any(out[k] != 0 for k in range(ramp_pair, ramp_pair + 100))
+    status = [row for row in log if row[0] == "status"][-1]
+    assert int(status[1]) == 1
+
+
+@pytest.mark.parametrize("seed,stall,exponent", OVP_CASES[:2])
+def test_overpower_fault_cleared_early(binaries, seed, stall, exponent):
+    """a fault cleared right after the fire still ramps the output to zero"""
+    rng = np.random.default_rng(400 + seed)
+    pairs = 3000
+    tokens = base_tokens(exponent, int(rng.integers(300_000_000, 600_000_000)))
+    rows = place_tokens(ovp_rows(rng, pairs), tokens)
+    _, fire, _, _ = prot_model(rows, None)
+    first = next(m for m in range(len(fire)) if fire[m])
+    clear_at = first + FIRE_STAGE + 1
+    log = run_ovp_case(binaries, f"ovp_early_seed{seed}", rows, clear_at, 4096, [0] * BINS,
+                       seed, stall, 2)
+    out, _, _, events = check_ovp(rows, log, clear_at)
+    assert events[0] == first + FIRE_STAGE
+    assert all(out[k] == 0 for k in range(first + 26, first + 1000))
+
+
+METER_CASES = [(1, 0, 2, 0), (2, 25, 3, 1), (3, 50, 1001, 5), (4, 10, 4096, 40), (5, 0, 0, 0)]
+
+
+@pytest.mark.parametrize("seed,stall,length,ack", METER_CASES)
+def test_power_meter(binaries, seed, stall, length, ack):
+    """sums, peaks and CCDF counts of every snapshot, odd and short windows included"""
+    rng = np.random.default_rng(500 + seed)
+    pairs = 6000
+    rows = place_tokens(ovp_rows(rng, pairs), base_tokens(0, 0))
+    for n in range(0, pairs, 700):
+        rows[n][6] = pack(-32768, -32768) | (pack(-32768, -32768) << 32)
+    thresholds = ccdf_levels(rng)
+    log = run_ovp_case(binaries, f"meter_seed{seed}", rows, None, length, thresholds,
+                       seed, stall, ack)
+    _, _, _, power = prot_model(rows, None)
+    pushes = len(rows)
+    check_meter(log, power, length, thresholds, pushes)
+
+
+def test_overpower_window_sums():
+    """the running-sum form the detector uses equals the direct window sum"""
+    rng = np.random.default_rng(7)
+    power = rng.integers(0, (1 << 31) + 1, 4000, dtype=np.int64)
+    power[:10] = 1 << 31
+    modulus = 1 << 38
+    running = np.concatenate(([0], np.cumsum(power))) % modulus
+    for exponent in range(7):
+        width = 1 << exponent
+        for n in range(len(power)):
+            direct = int(power[max(0, n - width + 1):n + 1].sum())
+            back = running[n + 1 - width] if n + 1 - width >= 0 else 0
+            assert (int(running[n + 1]) - int(back)) % modulus == direct

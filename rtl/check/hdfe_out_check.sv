@@ -25,13 +25,20 @@ module hdfe_out_check (
     input logic [           32:0] gain_late_reg,
     input logic [           32:0] step,
     input logic                   step_ready,
-    input logic [`HDFE_DAC_W-1:0] push_data
+    input logic [`HDFE_DAC_W-1:0] push_data,
+    input logic                   fire,
+    input logic                   fault,
+    input logic                   shut_reg
 );
 
   localparam int LATENCY = 7;
   localparam int RAMP_TAIL = 3;
   localparam int DEPTH = 4;
   localparam logic [32:0] UNITY = 33'h1_0000_0000;
+  localparam int FIRE_STAGE = 5;
+  localparam int SHUT_START = 2 * `HDFE_OVP_SHUT_DELAY;
+  localparam int SHUT_SAMPLES = 32;
+  localparam int ZERO_PAIR = 32;
 
   logic pop;
   logic act_mute;
@@ -144,8 +151,11 @@ module hdfe_out_check (
   else $error("forced token cleared the mute");
 
   mute_changes_on_token :
-  assert property (@(posedge clk) disable iff (!rst_n) !ramp_token |=> $stable(mute_reg))
-  else $error("mute changed without a token");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ramp_token && !(adv && shut_reg) |=> $stable(
+      mute_reg
+  ))
+  else $error("mute changed without a token or a shutdown");
 
   silent_until_unmuted :
   assert property (@(posedge clk) disable iff (!rst_n) adv && !unmuted |-> push_data == '0)
@@ -163,8 +173,61 @@ module hdfe_out_check (
 
   quiet_matches_ramp :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_quiet == (mute_reg || gain_late_reg != UNITY))
+      out_quiet == (mute_reg || gain_late_reg != UNITY || fault))
   else $error("out_quiet does not match the ramp state");
+
+  // overpower shutdown: pair offsets from the firing pair, tracked until the
+  // antenna is unmuted again
+  logic tracking;
+  int   offset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tracking <= 1'b0;
+      offset   <= 0;
+    end else if (fire && !tracking) begin
+      tracking <= 1'b1;
+      offset   <= FIRE_STAGE + 1;
+    end else if (tracking && adv && !mute_reg && !shut_reg && !fault) begin
+      tracking <= 1'b0;
+    end else if (tracking && adv) begin
+      offset <= offset + 1;
+    end
+  end
+
+  function automatic logic within_envelope(input logic [`HDFE_DAC_W-1:0] pair, input int first);
+    int   bound;
+    logic fits;
+    fits = 1'b1;
+    for (int part = 0; part < 4; part++) begin
+      int sample = first + part / 2;
+      int value = int'($signed(pair[16*part+:16]));
+      bound = (sample < SHUT_START) ? 32768 :
+          32768 - (32768 / SHUT_SAMPLES) * (sample - SHUT_START + 1);
+      if (bound < 0) bound = 0;
+      if (value > bound || -value > bound) fits = 1'b0;
+    end
+    return fits;
+  endfunction
+
+  shutdown_under_envelope :
+  assert property (@(posedge clk) disable iff (!rst_n) adv && tracking && !fire |-> within_envelope(
+      push_data, 2 * offset
+  ))
+  else $error("output above the shutdown envelope");
+
+  shutdown_reaches_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adv && tracking && offset >= ZERO_PAIR |-> push_data == '0)
+  else $error("output not zero 64 samples after an overpower fire");
+
+  no_unmute_under_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) fault |=> !$fell(mute_reg))
+  else $error("unmuted while the overpower fault was set");
+
+  shut_with_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |=> fault && shut_reg)
+  else $error("overpower fire did not latch the fault and the shut state");
 
   // ramp step
   step_ready_at_token :
@@ -198,5 +261,8 @@ bind hdfe_tx_output hdfe_out_check u_out_check (
     .gain_late_reg (u_ramp.gain_late_reg),
     .step          (ramp_step),
     .step_ready    (ramp_step_ready),
-    .push_data     (ramp_data)
+    .push_data     (ramp_data),
+    .fire          (ovp_fire),
+    .fault         (fault),
+    .shut_reg      (u_ramp.shut_reg)
 );

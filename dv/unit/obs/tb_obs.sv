@@ -12,6 +12,8 @@ module tb_obs;
   localparam int SYMBOLS = 14;
   localparam int SLOT = SYM * SYMBOLS;
   localparam int TAP_BASE = 3000;
+  localparam int PATH_LEAD = 400;
+  localparam int RING = 1024;
   localparam longint TIME_BASE = 64'h0000_0001_0000_0000 - 64'd2500;
   localparam int BEATS = 8192;
   localparam int WATCHDOG = 3_000_000;
@@ -56,6 +58,10 @@ module tb_obs;
   logic [                           64*NUM_ANT-1:0] cap_u;
   logic [                            5*NUM_ANT-1:0] cap_sb;
   logic [                              NUM_ANT-1:0] cap_valid;
+  logic [                              NUM_ANT-1:0] accept_sos;
+  logic [                              NUM_ANT-1:0] sot_mark;
+  logic                                             strobe_pending          [NUM_ANT];
+  logic                                             mark_ring               [NUM_ANT] [RING];
   logic [                              NUM_ANT-1:0] out_quiet;
   logic [                              NUM_ANT-1:0] path_rst_n;
   logic [                              NUM_ANT-1:0] tok_busy;
@@ -82,8 +88,9 @@ module tb_obs;
   endfunction
 
   assign time_count = TIME_BASE + 64'(cyc);
-  assign slot_strobe = (cyc + strobe_lead - TAP_BASE) >= 0 &&
-      ((cyc + strobe_lead - TAP_BASE) % SLOT) == 0;
+  // strobes lead the ingress, which leads the tap by PATH_LEAD cycles
+  assign slot_strobe = (cyc + PATH_LEAD + strobe_lead - TAP_BASE) >= 0 &&
+      ((cyc + PATH_LEAD + strobe_lead - TAP_BASE) % SLOT) == 0;
   assign obs_tdata = y_beat(cyc);
   assign obs_tvalid = obs_tvalid_en && cyc != gap_at;
 
@@ -96,13 +103,38 @@ module tb_obs;
       cap_sb[5*a+:5]  = '0;
       if (position >= 0 && position % SYM == 0) begin
         cap_sb[5*a+`HDFE_SB_SOS] = 1'b1;
-        cap_sb[5*a+`HDFE_SB_SOT] = (position / SYM) % SYMBOLS == 0;
+        cap_sb[5*a+`HDFE_SB_SOT] = mark_ring[a][cyc%RING];
       end
       out_quiet[a]    = cyc >= quiet_from[a] && cyc < quiet_to[a];
       path_rst_n[a]   = hw_rst_n && !path_reset[a];
       tok_busy[a]     = tok[a];
       epoch[32*a+:32] = epoch_value[a];
       act_bank[a]     = bank_value[a];
+    end
+  end
+
+  // ingress marking: start of slot on the first start of symbol at or after a strobe
+  always_comb begin
+    for (int a = 0; a < NUM_ANT; a++) begin
+      automatic int ahead = tap_position(a, cyc + PATH_LEAD);
+      accept_sos[a] = hw_rst_n && !path_reset[a] && ahead >= 0 && ahead % SYM == 0;
+      sot_mark[a]   = accept_sos[a] && (strobe_pending[a] || slot_strobe);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int a = 0; a < NUM_ANT; a++) begin
+      if (!hw_rst_n) strobe_pending[a] <= 1'b0;
+      else if (accept_sos[a]) strobe_pending[a] <= 1'b0;
+      else if (slot_strobe) strobe_pending[a] <= 1'b1;
+      mark_ring[a][(cyc+PATH_LEAD)%RING] <= sot_mark[a];
+    end
+  end
+
+  initial begin
+    for (int a = 0; a < NUM_ANT; a++) begin
+      strobe_pending[a] = 1'b0;
+      for (int i = 0; i < RING; i++) mark_ring[a][i] = 1'b0;
     end
   end
 
@@ -156,6 +188,7 @@ module tb_obs;
       .obs_ant_ctrl (obs_ant_ctrl),
       .cap_sb       (cap_sb),
       .cap_valid    (cap_valid),
+      .accept_sos   (accept_sos),
       .out_quiet    (out_quiet),
       .path_rst_n   (path_rst_n),
       .capture_start(capture_start),
@@ -218,7 +251,14 @@ module tb_obs;
       .s_cap_req_wen    (req_wen),
       .s_cap_rsp_valid  (rsp_valid),
       .s_cap_rsp_rdata  (rsp_rdata),
-      .s_cap_rsp_err    (rsp_err)
+      .s_cap_rsp_err    (rsp_err),
+      .capture_ant      (),
+      .capture_epoch    (),
+      .capture_bank     (),
+      .processing       (1'b0),
+      .cap_rd_en        (1'b0),
+      .cap_rd_addr      ('0),
+      .cap_rd_data      ()
   );
 
   task automatic fail(string text);
@@ -226,14 +266,19 @@ module tb_obs;
     $display("ERROR cycle %0d: %s", cyc, text);
   endtask
 
-  // downlink reference
+  // downlink reference: every start of slot takes the slot counter at its
+  // acceptance and carries it to the tap
   logic model_aligned;
   int model_slot;
-  logic history_aligned[3];
-  int history_slot[3];
-  logic sot_seen[NUM_ANT];
+  logic next_aligned;
+  int next_slot;
+  int label_queue[NUM_ANT][$];
+  int tap_label[NUM_ANT];
+  int model_index[NUM_ANT];
+  logic model_known[NUM_ANT];
   logic model_dl[NUM_ANT];
   logic model_other[NUM_ANT];
+  localparam int NO_LABEL = -1;
 
   function automatic int slot_count();
     int n = int'(tdd_slots);
@@ -242,55 +287,68 @@ module tb_obs;
     return n;
   endfunction
 
+  always_comb begin
+    next_aligned = model_aligned;
+    next_slot    = model_slot;
+    if (slot_strobe) begin
+      if (model_aligned) next_slot = (model_slot + 1 >= slot_count()) ? 0 : model_slot + 1;
+      else if (time_count >= tdd_t0) begin
+        next_aligned = 1'b1;
+        next_slot    = 0;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!hw_rst_n) begin
       model_aligned <= 1'b0;
       model_slot    <= 0;
-      for (int i = 0; i < 3; i++) begin
-        history_aligned[i] <= 1'b0;
-        history_slot[i]    <= 0;
-      end
     end else begin
-      automatic logic next_aligned = model_aligned;
-      automatic int   next_slot = model_slot;
-      if (slot_strobe) begin
-        if (model_aligned) next_slot = (model_slot + 1 >= slot_count()) ? 0 : model_slot + 1;
-        else if (time_count >= tdd_t0) begin
-          next_aligned = 1'b1;
-          next_slot    = 0;
-        end
-      end
-      model_aligned      <= next_aligned;
-      model_slot         <= next_slot;
-      history_aligned[0] <= next_aligned;
-      history_slot[0]    <= next_slot;
-      for (int i = 1; i < 3; i++) begin
-        history_aligned[i] <= history_aligned[i-1];
-        history_slot[i]    <= history_slot[i-1];
-      end
+      model_aligned <= next_aligned;
+      model_slot    <= next_slot;
     end
   end
 
   // classification of the symbol start at each tap in this cycle
   always_comb begin
     for (int a = 0; a < NUM_ANT; a++) begin
-      automatic int position = tap_position(a, cyc);
-      automatic int symbol = (position / SYM) % SYMBOLS;
-      automatic logic start = cap_valid[a] && position >= 0 && position % SYM == 0;
-      automatic logic known = sot_seen[a] || symbol == 0;
-      automatic
-      logic
-      down = history_aligned[2] && known && dl_pattern[history_slot[2]*SYMBOLS+symbol];
-      model_dl[a]    = start && down;
+      automatic logic start = cap_valid[a] && cap_sb[5*a+`HDFE_SB_SOS];
+      automatic logic slot_start = cap_sb[5*a+`HDFE_SB_SOT];
+      automatic int   label = tap_label[a];
+      automatic int   index = model_index[a];
+      automatic logic known = model_known[a] || slot_start;
+      automatic logic down;
+      if (slot_start) begin
+        label = (label_queue[a].size() > 0) ? label_queue[a][0] : NO_LABEL;
+        index = 0;
+      end else if (index < SYMBOLS) begin
+        index = index + 1;
+      end
+      down = known && index < SYMBOLS && label != NO_LABEL && dl_pattern[label*SYMBOLS+index];
+      model_dl[a] = start && down;
       model_other[a] = start && !down;
     end
   end
 
   always @(posedge clk) begin
     for (int a = 0; a < NUM_ANT; a++) begin
-      if (!hw_rst_n || path_reset[a]) sot_seen[a] <= 1'b0;
-      else if (model_dl[a] || model_other[a]) begin
-        if ((tap_position(a, cyc) / SYM) % SYMBOLS == 0) sot_seen[a] <= 1'b1;
+      if (!hw_rst_n || path_reset[a]) begin
+        label_queue[a].delete();
+        tap_label[a]   <= NO_LABEL;
+        model_index[a] <= SYMBOLS;
+        model_known[a] <= 1'b0;
+      end else begin
+        if (cap_valid[a] && cap_sb[5*a+`HDFE_SB_SOS]) begin
+          if (cap_sb[5*a+`HDFE_SB_SOT]) begin
+            tap_label[a]   <= (label_queue[a].size() > 0) ? label_queue[a][0] : NO_LABEL;
+            model_index[a] <= 0;
+            model_known[a] <= 1'b1;
+            if (label_queue[a].size() > 0) void'(label_queue[a].pop_front());
+          end else if (model_index[a] < SYMBOLS) begin
+            model_index[a] <= model_index[a] + 1;
+          end
+        end
+        if (sot_mark[a]) label_queue[a].push_back(next_aligned ? next_slot : NO_LABEL);
       end
     end
   end
@@ -313,8 +371,9 @@ module tb_obs;
   int last_discard_cycle = -1;
   int done_ants[$];
   int run_delay = 0;
-  // antenna 0 starts its slots three cycles after TAP_BASE
-  int edge_leads[3] = '{0, -1, 1};
+  // strobe leads that put the strobe on, after and before the acceptance of
+  // the first symbol of antenna 0
+  int edge_leads[3] = '{-3, -4, -2};
 
   logic single_pending = 1'b0;
   logic full = 1'b0;
@@ -755,7 +814,7 @@ module tb_obs;
     dl_pattern[0+:SYMBOLS] = 14'h3fff;
     // align on the third strobe from now
     aligned_slot = next_slot_start(0, cyc + 100) + 2 * SLOT;
-    tdd_t0 = TIME_BASE + 64'(aligned_slot - tap_offset[0] - strobe_lead - 5);
+    tdd_t0 = TIME_BASE + 64'(aligned_slot - tap_offset[0] - strobe_lead - PATH_LEAD - 5);
     obs_settle_time = 16'd0;
     set_enable(0, 1'b1, 2);
     check_start = 1'b1;
@@ -768,7 +827,7 @@ module tb_obs;
     wait_cycles(40000);
   endtask
 
-  // the slot index applies three cycles after its strobe
+  // a strobe on, just after and just before the acceptance of a slot start
   task automatic test_slot_edge();
     $display("test slot edge");
     foreach (edge_leads[i]) begin
