@@ -43,7 +43,9 @@ capture (never a discarded one) and runs these phases in order: align,
 accumulate, solve, build, flip. With ``ENG_CTRL`` bit 0 (matrix only) set,
 processing starts for a finished capture of any antenna and ends when the
 matrix is written. Otherwise it starts only for an antenna whose LUT banks
-the engine owns, and it runs through to the flip request.
+the engine owns and whose iteration is ready for a capture (see Controller),
+and it runs through to the flip request. The mode is taken when processing
+starts, so a later write of ``ENG_CTRL`` applies to the next capture.
 
 While processing runs the capture buffer belongs to the engine. Bus reads
 and writes of the capture buffer answer SLVERR, and no new capture starts.
@@ -52,13 +54,15 @@ processing runs. Every phase can be aborted. An abort returns every unit to
 idle within a few cycles, writes nothing further to any memory, drops the
 builder's claim and releases the capture buffer. Processing is aborted by
 the engine soft reset, by a path soft reset of the antenna being
-processed, and by the antenna losing engine ownership of its banks (unless
-the engine runs in matrix-only mode).
+processed, and by the antenna losing engine ownership of its banks or
+having ``ADAPT_CTRL`` bit 0 cleared (both unless the run is in matrix-only
+mode). ``ENG_ABORTS`` counts aborted runs.
 
 Cycles are counted from the cycle after the capture's last sample is
-written (the end of capture). ``ENG_MAT_CYC`` holds the count at which the
-last matrix was complete, and the per-antenna latency registers hold the
-count at which the flip was requested.
+written (the end of capture). A capture whose last sample is written in
+cycle t and whose accumulator reports its last entry written in cycle d
+gives ``ENG_MAT_CYC`` = d - t. A flip that the builder requests in cycle f
+gives ``ADAPT_LAT`` = f - t. The counts saturate at 2^32 - 1.
 
 Stream samples
 --------------
@@ -155,3 +159,379 @@ single-precision units with a fixed latency, one operation a clock and no
 stall, rounding to nearest even. Subnormal inputs are taken as zero of the
 same sign and subnormal results are flushed to zero of the same sign. An
 overflow gives infinity. Any NaN input gives the NaN 0x7FC00000.
+
+Controller
+----------
+
+``hdfe_adapt_ctrl`` sequences the phases of a run, owns the memory ports
+and keeps one iteration state per antenna (``hdfe_adapt_ctrl_ant``). A
+run records the capture's antenna, epoch and live bank from the capture
+unit, pulses ``align_start`` in its first cycle, and starts each later
+phase in the cycle after the previous one is done.
+
+.. list-table:: Phases (``ENG_STATUS`` bits 11:8)
+   :header-rows: 1
+
+   * - code
+     - phase
+     - ends with
+   * - 0
+     - idle
+     - 
+   * - 1
+     - align
+     - ``done``, or ``fail``, which ends the run and sets ``ENG_STATUS``
+       bit 2
+   * - 6
+     - evaluate
+     - the margin product (``hdfe_fp_mul``), then rollback or accumulate
+   * - 2
+     - accumulate
+     - ``acc_done``, the matrix-ready event, then the end of a matrix-only
+       run
+   * - 3
+     - solve
+     - ``done``; a refusal ends the run
+   * - 4
+     - build
+     - ``done``, with the flip requested by the builder, or the result
+       dropped as stale or saturated
+
+The write port of the memory belongs to the accumulator in phase 2 and to
+the solver in phase 3, and the read port to the solver in phase 3 and to
+the builder in phase 4. Outside these phases the read port serves the bus.
+A write in any other phase is dropped, so a unit that finishes its last
+write after an abort changes nothing.
+
+Iteration
+~~~~~~~~~
+
+An antenna's iteration state (``ADAPT_STAT`` bits 2:0) is one of:
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - state
+     - a capture of the antenna
+   * - 0
+     - idle
+     - is processed as a new iteration
+   * - 1
+     - flip requested, waiting for the commit engine to land or refuse it
+     - is not processed
+   * - 2
+     - flip landed, waiting for the first capture under the new bank
+     - is processed, starting with the evaluation
+   * - 3
+     - rollback to be requested
+     - is not processed
+   * - 4
+     - rollback requested
+     - is not processed
+
+The build starts once the builder has dropped its claim from an earlier
+flip, and the run ends with the builder's ``done``. A build that ended
+stale (the antenna's epoch or live bank moved away from the capture's) is
+dropped and counted in ``ADAPT_STALE``. A build that ended with a flip
+request, which the builder makes itself with the capture's epoch and live
+bank, counts ``ADAPT_ITER``, records ``ADAPT_LAT`` and the error power of
+the capture, and leaves the antenna in state 1. A landed flip moves to
+state 2. A refused flip returns to state 0 and counts in ``ADAPT_STALE``.
+Rollbacks are requested by the controller. Both kinds share the antenna's
+engine flip slot, and they never meet because a rollback is due only while
+no run of the antenna is in progress.
+
+Evaluation
+~~~~~~~~~~
+
+The first capture that finishes in state 2 is aligned and its error power
+e is compared with the error power e0 of the capture that produced the
+flip. The new LUTs are kept if e is at most e0 times ``ADAPT_MARGIN`` and
+at most ``ADAPT_CEIL``. The run then continues with the accumulation as a
+new iteration, and the count of consecutive rollbacks returns to zero.
+``ADAPT_ERR`` holds e in both outcomes. Error powers are compared as FP32
+bit patterns, which order correctly for non-negative values, so a NaN
+error power counts as a rise.
+
+Otherwise the run ends and a rollback is requested: an engine flip back to
+the bank that was live before, carrying the antenna's current epoch and
+live bank. ``ADAPT_ROLLBK`` counts it and the rollback event (``IRQ_STATUS``
+bit 29) is raised. A rollback that is refused, for example because a
+software commit landed on the same sample, is requested again in the next
+cycle with the current epoch. Until the rollback lands no capture of the
+antenna is processed, so the builder never writes the bank it restores.
+
+Halt
+~~~~
+
+An antenna halts, with ``ADAPT_STAT`` bit 4 set, the reason in bits 11:8
+and the halt event (``IRQ_STATUS`` bit 26), when:
+
+.. list-table::
+   :header-rows: 1
+
+   * - reason
+     - condition
+   * - 1
+     - a rollback lands and the consecutive rollbacks reach ``ADAPT_LIMITS``
+       bits 3:0
+   * - 2
+     - the solver refuses and the consecutive refusals reach ``ADAPT_LIMITS``
+       bits 7:4
+   * - 3
+     - the build ends saturated (more saturated entries than a non-zero
+       ``ADAPT_LIMITS`` bits 31:16); no flip is requested
+   * - 4
+     - the evaluated error power is above ``ADAPT_CEIL``; the halt follows
+       the landing of the rollback
+   * - 5
+     - a rollback is due but the live bank is no longer the bank the flip
+       made live
+
+A limit of zero turns its check off. A halted antenna keeps the engine as
+owner of its banks and is not processed. The halt, its reason and the
+consecutive counts are cleared when the engine takes the antenna's banks
+again (``ADAPT_CTRL`` bit 0 written to zero and back to one) and by the
+engine soft reset.
+
+Enable and disable
+~~~~~~~~~~~~~~~~~~
+
+Adaptation of an antenna runs while ``ADAPT_CTRL`` bit 0 is set and the
+engine owns the antenna's banks. Clearing the bit aborts a run of the
+antenna and returns its iteration to state 0. A flip that is pending is
+refused by the commit engine, and one in flight completes. The engine
+counts as between iterations for the commit engine's ownership rule
+(``eng_idle``) whenever no run of the antenna is in progress.
+
+Matrix window
+~~~~~~~~~~~~~
+
+The controller answers the window's matrix target. A beat covers entries
+2w and 2w + 1 of target word w, the lower entry in bits 63:0. A read
+accepted while no run is in progress reads the two entries in the cycle it
+is accepted and the next one, and answers OKAY three cycles after
+acceptance. A read accepted while a run is in progress and every write
+answer SLVERR, also after three cycles. The target takes a new read every
+second cycle and an error beat in every cycle.
+
+
+LUT builder
+-----------
+
+``hdfe_lut_builder`` turns the coefficients of the last accepted solve into
+new contents for every LUT of one antenna, writes them into the antenna's
+idle bank and requests the engine flip. It serves one antenna at a time,
+the one given with ``start``, and stays with it until its claim ends.
+
+Evaluation
+~~~~~~~~~~
+
+Every LUT is evaluated at the magnitude that the actuator maps to entry j
+with fraction zero. With s the antenna's active index scale (``DPD_CTRL``
+bits 31:16, taken at ``start``, a scale of zero taken as one) the entry
+magnitudes and their powers are
+
+.. code-block:: text
+
+   q       = 256 / s, rounded to the nearest FP32 value (ties to even)
+   r_j     = j * q
+   P_j[0]  = 1,  P_j[1] = r_j,  P_j[p] = P_j[p - 1] * r_j   for p = 2 to 7
+
+for j = 0 to 63. Every operation here and below is one FP32 operation with
+the rounding and flush rules of the FP32 units. Coefficient c has LUT field
+k(c) and power field p(c) in the antenna's ``COEF_MAP``. For LUT k below
+``NUM_LUT`` and each entry j, the built value B starts at +0 and takes the
+coefficients of LUT k in ascending order of c:
+
+.. code-block:: text
+
+   B_re = B_re + w_re[c] * P_j[p(c)]
+   B_im = B_im + w_im[c] * P_j[p(c)]
+
+A LUT that no coefficient maps to is built as zero, and a coefficient whose
+LUT field is not below ``NUM_LUT`` is ignored. The live entry E of the same
+LUT and entry in the capture's bank is taken from the mirror as
+L = E / 16384 for I and Q separately (exact in FP32), and the damping
+m = ``ADAPT_MU`` / 32768 (exact). For I and Q separately:
+
+.. code-block:: text
+
+   D = B + (-1 * L)
+   V = L + m * D
+   N = V * 16384, rounded to the nearest integer (ties to even)
+
+N is clamped to -32768 to 32767 to give the new entry. An entry whose I or
+Q was clamped counts once in the saturation count. A NaN is clamped as a
+positive value. Ties go to even because exact ties are common here, for
+example with a damping of one half or a LUT that no coefficient maps to,
+and rounding them up would pull the tables upwards from one iteration to
+the next.
+
+Sequence
+~~~~~~~~
+
+After ``start`` the builder forms q with a shift-subtract divider and fills
+a table of the powers P (64 entries of eight powers) in about 480 cycles.
+LUTs are then built in order k = 0 to ``NUM_LUT`` - 1. For each LUT the builder
+reads the 16 mirror words of LUT k in the capture's bank, evaluates the
+coefficients of LUT k at one entry a cycle, blends, and writes the 16 words
+of LUT k in the other bank through the LUT port. The evaluation of LUT k + 1
+overlaps the write of LUT k. After the write of the last LUT the builder
+pulses ``done``. If ``ADAPT_LIMITS`` bits 31:16 are not zero and the
+saturation count exceeds them, the result is saturated and no flip is
+requested. Otherwise the builder requests the engine flip with the
+capture's epoch and bank in the cycle of ``done``.
+
+In the large build the flip request follows ``start`` within 8,000 cycles
+for any coefficient table, the longest case being every coefficient on one
+LUT. Each bus request that the LUT port serves between two builder requests
+adds at most 2 cycles.
+
+Stale results and the claim
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In every cycle from the one after ``start`` to the flip request the builder
+compares the antenna's epoch and live bank with the capture's tag. If either differs, or
+the LUT port refuses a builder request, the build ends at once with
+``stale`` set. No further request is made and no flip is requested. A LUT
+port request that was already accepted completes.
+
+The builder claims the idle bank with its first write and holds the claim
+(``claim`` high) through the flip request until the flip is refused, or
+until it has landed and the actuator's bank select shows the written bank.
+A stale or saturated end and an abort also drop the claim. ``start`` must
+not be given while ``busy`` is high. An abort or the engine reset stops
+every request in the cycle it is asserted, and ``done`` is not pulsed.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width
+     - function
+   * - ``start``
+     - in
+     - 1
+     - starts a build for antenna ``ant``
+   * - ``ant``
+     - in
+     - 2
+     - antenna, taken at ``start``
+   * - ``tag_epoch``, ``tag_bank``
+     - in
+     - 32, 1
+     - epoch and live bank of the capture, taken at ``start``
+   * - ``scale``
+     - in
+     - 16
+     - the antenna's active index scale, taken at ``start``
+   * - ``mu``
+     - in
+     - 16
+     - ``ADAPT_MU`` bits 15:0, taken at ``start``
+   * - ``sat_limit``
+     - in
+     - 16
+     - ``ADAPT_LIMITS`` bits 31:16, taken at ``start``
+   * - ``coef_map``
+     - in
+     - 7 ``NUM_COEF``
+     - the antenna's coefficient table, coefficient c in bits 7 c + 6 to
+       7 c, stable while ``busy``
+   * - ``epoch``, ``act_bank``
+     - in
+     - 32 ``NUM_ANT``, ``NUM_ANT``
+     - every antenna's epoch and active bank from its commit engine
+   * - ``mat_re``, ``mat_raddr``, ``mat_rdata``
+     - out, out, in
+     - 1, 11, 64
+     - coefficient read, address 1024 + c, data in the next cycle
+   * - ``m_lut_req_valid``
+     - out
+     - ``NUM_ANT``
+     - LUT port request, one bit per antenna
+   * - ``m_lut_req_ready``
+     - in
+     - ``NUM_ANT``
+     - LUT port ready per antenna
+   * - ``m_lut_req_write``, ``m_lut_req_addr``, ``m_lut_req_wdata``
+     - out
+     - 1, 9, 128
+     - request fields, shared by every antenna's port
+   * - ``m_lut_rsp_valid``, ``m_lut_rsp_err``
+     - in
+     - ``NUM_ANT`` each
+     - response per antenna
+   * - ``m_lut_rsp_rdata``
+     - in
+     - 128 ``NUM_ANT``
+     - read data per antenna
+   * - ``m_lut_work_bank``
+     - in
+     - ``NUM_ANT``
+     - bank select of each antenna's actuator
+   * - ``flip_req``
+     - out
+     - ``NUM_ANT``
+     - one-cycle engine flip request of the antenna built
+   * - ``flip_epoch``, ``flip_bank``
+     - out
+     - 32, 1
+     - expected epoch and live bank of the request
+   * - ``flip_done``, ``flip_refused``
+     - in
+     - ``NUM_ANT`` each
+     - from each antenna's commit engine
+   * - ``done``
+     - out
+     - 1
+     - end of the build, one cycle
+   * - ``built``, ``stale``, ``saturated``
+     - out
+     - 1 each
+     - result, held until the next ``start``: flip requested, dropped as
+       stale, or over the saturation limit
+   * - ``sat_count``
+     - out
+     - 32
+     - entries clamped in the build
+   * - ``cycles``
+     - out
+     - 32
+     - cycles from ``start`` to ``done``
+   * - ``busy``
+     - out
+     - 1
+     - high from ``start`` until the claim is dropped and no LUT port
+       request is outstanding
+   * - ``claim``
+     - out
+     - 1
+     - claim on the idle bank held
+
+LUT port requester
+~~~~~~~~~~~~~~~~~~
+
+Each antenna's ``hdfe_dpd_lut_port`` takes builder requests beside the bus
+requests, on ``s_bld_req_valid``, ``s_bld_req_ready``,
+``s_bld_req_write``, ``s_bld_req_addr`` (the bus word index) and
+``s_bld_req_wdata``, and answers on ``s_bld_rsp_valid``,
+``s_bld_rsp_rdata`` and ``s_bld_rsp_err``. It also drives
+``bld_work_bank``, the actuator's bank select. Builder writes cover all four
+entries of a word. The port serves one request at a time, and when a bus
+request and a builder request wait together it serves them in turn. A
+builder read is answered from the mirror and refused when the path is in
+reset or k is not below ``NUM_LUT``. A builder write is refused in the same
+cases and when ``eng_owner`` is low, ``tok_busy`` is high, or the bank
+equals ``act_bank`` or the actuator's bank select. An accepted builder write
+updates the mirror and the datapath words exactly as a bus write does, with
+the timing of the bus port. Bus writes keep being refused while the engine
+owns the banks, so the bus and the builder never both write. A bus read of
+a word that the builder writes returns the old or the new entries, in the
+order the port serves them.

@@ -254,9 +254,9 @@ Global registers
    * - 15:12
      - commit landed
    * - 19:16
-     - overpower shutdown
+     - overpower shutdown (the detector fired while the fault was clear)
    * - 23:20
-     - power meter snapshot ready
+     - power meter snapshot taken
    * - 24
      - capture done
    * - 25
@@ -286,11 +286,11 @@ Antenna a's block starts at 0x1000 + 0x400 a.
      - name
      - access
      - function
-   * - 0x000 to 0x02C
+   * - 0x000 to 0x034
      - shadow group
      - RW
      - settings written by software, see the group table
-   * - 0x080 to 0x0AC
+   * - 0x080 to 0x0B4
      - active group
      - RO
      - settings in force, same layout at offset 0x80
@@ -353,25 +353,56 @@ Antenna a's block starts at 0x1000 + 0x400 a.
      - RO
      - actuator output samples saturated
 
-   * - 0x140 to 0x17C
-     - meters
-     - 
-     - power meter and overpower registers, see the output stage
+   * - 0x140
+     - ``OVP_STATUS``
+     - W1C
+     - 0 overpower fault, see Protection and statistics
+   * - 0x144
+     - ``METER_STATUS``
+     - W1C
+     - 0 snapshot ready, 1 snapshot overrun
+   * - 0x148
+     - ``METER_LEN``
+     - RW
+     - window length in DAC samples, 32 bits, reset 0x0001_0000
+   * - 0x14C
+     - ``METER_WINDOW``
+     - RO
+     - length of the snapshot's window
+   * - 0x150
+     - ``POWER_SUM_LO``
+     - RO
+     - sum of the sample powers of the snapshot's window, bits 31:0
+   * - 0x154
+     - ``POWER_SUM_HI``
+     - RO
+     - bits 63:32
+   * - 0x158
+     - ``POWER_PEAK``
+     - RO
+     - largest sample power of the snapshot's window
    * - 0x180 to 0x1BC
      - ``COEF_MAP0`` to ``COEF_MAP15``
      - RW
      - coefficient table, one byte a coefficient, coefficient 4 w + i in
        byte i of word w: 3:0 LUT k, 6:4 power p. Words beyond
        ``NUM_COEF`` / 4 read zero and ignore writes. Writes answer
-       ``pslverr`` while the engine owns the antenna's LUT banks. Reset 0.
+       ``pslverr`` while the engine owns the antenna's LUT banks or a run
+       of the antenna is in progress. Bit 7 of each byte reads zero.
+       Reset 0.
    * - 0x1C0 to 0x1FC
      - adaptation status
      - RO
      - see the adaptation engine registers
-   * - 0x200 to 0x23C
-     - CCDF
-     - 
-     - CCDF thresholds and counters, see the output stage
+   * - 0x200 to 0x21C
+     - ``CCDF_THRESH0`` to ``CCDF_THRESH7``
+     - RW
+     - power threshold of CCDF counter i at 0x200 + 4 i, 32 bits, reset 0
+   * - 0x220 to 0x23C
+     - ``CCDF_COUNT0`` to ``CCDF_COUNT7``
+     - RO
+     - samples of the snapshot's window whose power is at or above
+       ``CCDF_THRESHi``, at 0x220 + 4 i
 
 Counters are 32 bits, saturate at the top and are cleared only by the
 hardware reset.
@@ -379,10 +410,9 @@ hardware reset.
 Settings group
 ~~~~~~~~~~~~~~
 
-The shadow group is at offsets 0x000 to 0x02C and the active group at
-0x080 to 0x0AC. The hardware reset loads both with the defaults below.
-Group offsets 0x030 to 0x03C are reserved for the overpower settings and
-answer with ``pslverr``.
+The shadow group is at offsets 0x000 to 0x034 and the active group at
+0x080 to 0x0B4. The hardware reset loads both with the defaults below.
+Group offsets 0x038 and 0x03C are reserved and answer with ``pslverr``.
 
 .. list-table::
    :header-rows: 1
@@ -442,6 +472,16 @@ answer with ``pslverr``.
      - ``OUT_RAMP``
      - 0x0000_0040
      - 15:0 mute and unmute ramp length in DAC samples
+   * - 0x30
+     - ``OVP_THRESH``
+     - 0
+     - 31:0 overpower threshold T on the mean sample power, unsigned, in
+       units of one LSB squared; 0 turns the detector off
+   * - 0x34
+     - ``OVP_CTRL``
+     - 0
+     - 2:0 averaging exponent k, the mean is taken over 2\ :sup:`k` DAC
+       samples (values above 6 act as 6)
 
 A cancellation pulse is centred on tap 128. Half length h plays taps
 128 - h to 128 + h, limited to 0 to 255, and treats every other tap as
@@ -524,7 +564,9 @@ Adaptation engine registers
 
 The engine's global registers are at 0x0800 to 0x0FFC. Addresses in that
 range that are not listed answer with ``pslverr``. FP32 registers hold
-IEEE single-precision values.
+IEEE single-precision values. Every engine register is reset by ``rst_n``
+only and keeps its value through the soft resets. Read-only registers
+answer a write with ``pslverr``, and fields not listed read zero.
 
 .. list-table::
    :header-rows: 1
@@ -532,97 +574,132 @@ IEEE single-precision values.
    * - address
      - name
      - access
+     - reset
      - fields
    * - 0x0800
      - ``ENG_CTRL``
      - RW
+     - 0
      - 0 matrix only: process every finished capture through alignment and
        accumulation, then stop
    * - 0x0804
      - ``ADAPT_MU``
      - RW
+     - 0x0000_4000
      - 15:0 damping mu, unsigned, 15 fraction bits
    * - 0x0808
      - ``ADAPT_DELTA``
      - RW
-     - diagonal loading delta, FP32
+     - 0x3586_37BD
+     - diagonal loading delta, FP32 (1e-6)
    * - 0x080C
      - ``ADAPT_PIVOT``
      - RW
-     - smallest pivot as a fraction of the largest, FP32
+     - 0x3727_C5AC
+     - smallest pivot as a fraction of the largest, FP32 (1e-5)
    * - 0x0810
      - ``ADAPT_MARGIN``
      - RW
-     - error power rise that causes a rollback, as a ratio, FP32
+     - 0x3FA0_0000
+     - error power rise that causes a rollback, as a ratio, FP32 (1.25)
    * - 0x0814
      - ``ADAPT_CEIL``
      - RW
-     - error power ceiling, FP32
+     - 0x3DCC_CCCD
+     - error power ceiling, FP32 (0.1)
    * - 0x0818
      - ``ADAPT_LIMITS``
      - RW
-     - 3:0 consecutive rollbacks, 7:4 consecutive refusals, 31:16
-       saturations in one build
+     - 0x0040_0043
+     - 3:0 consecutive rollbacks (3), 7:4 consecutive refusals (4), 31:16
+       saturated entries in one build (64); a limit of zero is off
    * - 0x081C
      - ``ADAPT_MIN_E``
      - RW
-     - smallest capture energy accepted, FP32
+     - 0x3F80_0000
+     - smallest capture energy accepted, FP32 (1.0)
    * - 0x0820
      - ``ADAPT_MIN_N``
      - RW
+     - 0x0000_2000
      - 15:0 fewest valid samples accepted
    * - 0x0840
      - ``ENG_STATUS``
      - RO
-     - 0 processing, 1 the memory holds a finished matrix, 5:4 antenna,
-       11:8 phase
+     - 0
+     - 0 processing, 1 the memory holds a finished matrix, 2 the last
+       run's alignment failed, 5:4 antenna of the current or last run,
+       11:8 phase, 15:12 reason of the last solver refusal
    * - 0x0844
      - ``ENG_MAT_CYC``
      - RO
+     - 0
      - cycles from the end of the last processed capture to its matrix
    * - 0x0848
      - ``ENG_ACC_CYC``
      - RO
+     - 0
      - cycles of the last accumulation
    * - 0x084C
      - ``ENG_PASSES``
      - RO
-     - passes of the last accumulation
+     - 0
+     - 7:0 passes of the last accumulation
    * - 0x0850
      - ``ALIGN_LAG``
      - RO
+     - 0
      - 7:0 integer lag, signed
    * - 0x0854
      - ``ALIGN_FRAC``
      - RO
+     - 0
      - fractional lag, FP32
    * - 0x0858
      - ``ALIGN_GAIN_I``
      - RO
+     - 0
      - complex gain, real part, FP32
    * - 0x085C
      - ``ALIGN_GAIN_Q``
      - RO
+     - 0
      - complex gain, imaginary part, FP32
    * - 0x0860
      - ``ALIGN_ERR``
      - RO
+     - 0
      - error power of the last aligned capture, FP32
    * - 0x0864
      - ``ALIGN_PEAK``
      - RO
+     - 0
      - largest abs(z)^2 of the last aligned capture, FP32
    * - 0x0868
      - ``ENG_VALID``
      - RO
+     - 0
      - valid samples of the last accumulation
    * - 0x086C
      - ``ENG_ABORTS``
      - RO
+     - 0
      - aborted processing runs
 
+``ENG_STATUS`` bit 1 is cleared when an accumulation starts and set when
+it completes, so an aborted accumulation leaves it clear. The alignment
+registers take their values when an alignment ends, also when it fails,
+and the accumulation registers and ``ENG_MAT_CYC`` when an accumulation
+completes. A run that is aborted changes neither. Phases, the timing of
+``ENG_MAT_CYC`` and the iteration rules are given in the adaptation engine
+chapter.
+
 The per-antenna adaptation status registers are at offsets 0x1C0 to
-0x1FC of the antenna's block.
+0x1E0 of the antenna's block. They are read-only, reset to zero by
+``rst_n`` and kept through the soft resets, except the iteration state,
+halt and consecutive counts of ``ADAPT_STAT``, which the engine soft reset
+clears. Offsets 0x1E4 to 0x1FC answer with ``pslverr``. Counters saturate
+at the top.
 
 .. list-table::
    :header-rows: 1
@@ -632,7 +709,8 @@ The per-antenna adaptation status registers are at offsets 0x1C0 to
      - fields
    * - 0x1C0
      - ``ADAPT_STAT``
-     - iteration state and halt reason
+     - 2:0 iteration state, 4 halted, 11:8 halt reason, 19:16 consecutive
+       rollbacks, 23:20 consecutive solver refusals (both saturate at 15)
    * - 0x1C4
      - ``ADAPT_ITER``
      - iterations that requested a flip
@@ -656,7 +734,8 @@ The per-antenna adaptation status registers are at offsets 0x1C0 to
      - LUT entries saturated in the last build
    * - 0x1E0
      - ``ADAPT_STALE``
-     - results dropped because the epoch or live bank had changed
+     - results dropped because the epoch or live bank had changed, and
+       flips refused by the commit engine
 
 Commits
 -------
@@ -762,6 +841,71 @@ Epoch
 ``EPOCH`` increments by one on every landed commit or engine flip and on
 every assertion of the antenna's path soft reset. Its reset value is 0.
 
+Protection and statistics
+-------------------------
+
+Every antenna watches its own DAC samples. DAC samples are numbered n = 0,
+1, 2, ... from the first beat after the antenna's path reset, beat b
+carrying samples 2b and 2b + 1, and the power of a sample is
+p(n) = I\ :sup:`2` + Q\ :sup:`2`, exact. The arithmetic, the firing rule
+and the shutdown ramp are given in ``doc/datapath.rst``.
+
+Overpower shutdown
+~~~~~~~~~~~~~~~~~~
+
+When the mean power of the last 2\ :sup:`k` samples reaches the committed
+threshold, the detector fires and sets the antenna's fault, and the output
+ramps down to exactly zero within 64 samples of the firing sample without
+software action. A fire while the fault is clear sets ``IRQ_STATUS`` bit
+16 + a. The fault is sticky. It is kept through a path soft reset and
+cleared only by the hardware reset or by writing one to ``OVP_STATUS``
+bit 0. While the fault is set the output stage holds the working mute bit
+set, and no commit can unmute the antenna.
+
+To restart the antenna, software clears the fault and then commits a group
+with ``OUT_CTRL`` mute clear. The commit must land after the clear, so a
+write of one to ``OVP_STATUS`` bit 0 is refused (``pslverr``, the fault
+stays set) while a software commit of the antenna is in flight
+(``COMMIT_STATUS`` bit 1) and in the cycle in which one lands. A pending
+commit is no obstacle: it lands after the clear and unmutes the antenna if
+its group has the mute bit clear.
+
+``out_quiet`` of the antenna is high while the fault is set, so the
+observation schedule skips the antenna and a capture of it is discarded
+with reason 2.
+
+Power meter and CCDF counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The meter cuts the DAC samples of the antenna into windows that follow
+each other without a gap. Window 0 starts at sample 0 after the path
+reset. Each window is N samples long, N being ``METER_LEN`` (values 0 and
+1 act as 2) read when the window starts: in the last cycle of the path
+reset for window 0, and for a later window in the cycle in which the last
+sample of the window before it reaches the meter. Over a window the meter
+forms the sum of p(n), the largest p(n) and, for each of the eight CCDF
+counters, the number of samples with p(n) at or above ``CCDF_THRESHi``.
+A threshold is read in the cycle in which the sample reaches the
+comparators, so a window in which a threshold is changed counts with both
+values. The sum is 64 bits and cannot overflow. The counters saturate at
+2\ :sup:`32` - 1.
+
+At the end of a window the meter takes a snapshot into ``METER_WINDOW``
+(N), ``POWER_SUM``, ``POWER_PEAK`` and ``CCDF_COUNT0`` to
+``CCDF_COUNT7``, sets ``METER_STATUS`` bit 0 (ready) and sets
+``IRQ_STATUS`` bit 20 + a. The snapshot registers, the ready bit and the
+interrupt bit change in the same clock edge, so a read in the cycle in
+which a snapshot is taken returns the previous snapshot and a read in the
+next cycle the new one. A snapshot is taken only while the ready bit is
+clear or is being cleared in that cycle. A window that ends while the
+ready bit is set and not being cleared is dropped and sets
+``METER_STATUS`` bit 1 (overrun). Software that reads the snapshot after
+seeing the ready bit and then writes one to it therefore always reads one
+coherent window. The mean power of the window is ``POWER_SUM`` / N.
+
+A path soft reset abandons the running window, without a snapshot, and
+the meter starts again at window 0. Commits do not disturb the meter.
+
 Memory window
 -------------
 
@@ -831,7 +975,7 @@ Ownership decides the remaining responses:
      - only while no capture is writing and no processing runs
      - only while no capture or processing runs
    * - matrix and coefficients
-     - only while no processing runs
+     - only while no processing runs, one beat every second cycle
      - never
 
 A refused beat answers SLVERR and changes nothing. While an antenna's
@@ -853,14 +997,16 @@ Resets
    * - ``rst_n``
      - everything: registers to their defaults, active LUT bank 0,
        actuator bypassed, CFR stages disabled, counters, epochs,
-       ``IRQ_STATUS``, TDD alignment
+       ``IRQ_STATUS``, TDD alignment, overpower faults, meter snapshots
      - RAM contents, which are unknown after power-up
    * - path soft reset of antenna a
      - the path's pipeline, skid and egress buffers, the antenna's
        pending and in-flight commits and engine flip, a capture of the
-       antenna (discarded, reason 6)
+       antenna (discarded, reason 6), the overpower detector and a fire it
+       has not finished, the running meter window
      - shadow and active groups, active LUT bank, counters, RAM contents,
-       ``IRQ_STATUS``; the epoch increments
+       ``IRQ_STATUS``, the overpower fault, the meter snapshot and
+       ``METER_STATUS``; the epoch increments
    * - engine soft reset
      - the observation schedule, a running capture (discarded, reason 6),
        the adaptation iteration
@@ -872,8 +1018,8 @@ flip bit, so every stage reloads its working copy from the active group
 before it processes that sample. The output stage leaves a path reset
 muted. The forced token never unmutes it: only a later commit that lands
 with ``OUT_CTRL`` mute clear starts the unmute ramp. The overpower fault
-latch, once built, is kept through a path reset, so a reset never clears a
-shutdown. The register file is
+is kept through a path reset, so a reset never clears a shutdown. The
+register file is
 never reset by a soft reset, and an APB access in the first cycle after
 any reset ends completes normally.
 
@@ -916,3 +1062,19 @@ Where requests meet
      - refused (SLVERR)
    * - event and W1C of the same ``IRQ_STATUS`` bit in one cycle
      - the bit stays set
+   * - overpower fire and a write of one to ``OVP_STATUS`` bit 0 in one
+       cycle
+     - the fault stays set
+   * - write of one to ``OVP_STATUS`` bit 0 while a software commit is in
+       flight or lands
+     - refused (``pslverr``), the fault stays set
+   * - commit landing on, or its token reaching the output on, the sample
+       where the detector fires
+     - the commit lands whole (epoch, active group, bank), and the
+       shutdown ramp runs unchanged to zero, whatever the commit carries
+   * - snapshot and a write of one to ``METER_STATUS`` bit 0 in one cycle
+     - the snapshot is taken and the ready bit stays set
+   * - window end while the snapshot ready bit is set
+     - the window is dropped and the overrun bit is set
+   * - ``METER_LEN`` written while a window runs
+     - the running window keeps its length

@@ -1,53 +1,54 @@
 `include "hdfe_defs.vh"
 
 module hdfe_axi_window #(
-    parameter NUM_ANT = 4,
-    parameter NUM_LUT = 12,
-    parameter ID_W    = 4
+    parameter NUM_ANT    = 4,
+    parameter NUM_LUT    = 12,
+    parameter ID_W       = 4,
+    parameter MAT_TARGET = 0
 ) (
-    input  wire                                      clk,
-    input  wire                                      rst_n,
-    input  wire [                          ID_W-1:0] s_axi_awid,
-    input  wire [              `HDFE_AXI_ADDR_W-1:0] s_axi_awaddr,
-    input  wire [                               7:0] s_axi_awlen,
-    input  wire [                               2:0] s_axi_awsize,
-    input  wire [                               1:0] s_axi_awburst,
-    input  wire                                      s_axi_awvalid,
-    output wire                                      s_axi_awready,
-    input  wire [              `HDFE_AXI_DATA_W-1:0] s_axi_wdata,
-    input  wire [              `HDFE_AXI_STRB_W-1:0] s_axi_wstrb,
-    input  wire                                      s_axi_wlast,
-    input  wire                                      s_axi_wvalid,
-    output wire                                      s_axi_wready,
-    output wire [                          ID_W-1:0] s_axi_bid,
-    output wire [                               1:0] s_axi_bresp,
-    output wire                                      s_axi_bvalid,
-    input  wire                                      s_axi_bready,
-    input  wire [                          ID_W-1:0] s_axi_arid,
-    input  wire [              `HDFE_AXI_ADDR_W-1:0] s_axi_araddr,
-    input  wire [                               7:0] s_axi_arlen,
-    input  wire [                               2:0] s_axi_arsize,
-    input  wire [                               1:0] s_axi_arburst,
-    input  wire                                      s_axi_arvalid,
-    output wire                                      s_axi_arready,
-    output wire [                          ID_W-1:0] s_axi_rid,
-    output wire [              `HDFE_AXI_DATA_W-1:0] s_axi_rdata,
-    output wire [                               1:0] s_axi_rresp,
-    output wire                                      s_axi_rlast,
-    output wire                                      s_axi_rvalid,
-    input  wire                                      s_axi_rready,
-    output wire [                       2*NUM_ANT:0] m_tgt_req_valid,
-    input  wire [                       2*NUM_ANT:0] m_tgt_req_ready,
-    output wire [                       2*NUM_ANT:0] m_tgt_req_write,
-    output wire [`HDFE_TGT_ADDR_W*(2*NUM_ANT+1)-1:0] m_tgt_req_addr,
-    output wire [`HDFE_AXI_DATA_W*(2*NUM_ANT+1)-1:0] m_tgt_req_wdata,
-    output wire [               4*(2*NUM_ANT+1)-1:0] m_tgt_req_wen,
-    input  wire [                       2*NUM_ANT:0] m_tgt_rsp_valid,
-    input  wire [`HDFE_AXI_DATA_W*(2*NUM_ANT+1)-1:0] m_tgt_rsp_rdata,
-    input  wire [                       2*NUM_ANT:0] m_tgt_rsp_err
+    input  wire                                                 clk,
+    input  wire                                                 rst_n,
+    input  wire [                                     ID_W-1:0] s_axi_awid,
+    input  wire [                         `HDFE_AXI_ADDR_W-1:0] s_axi_awaddr,
+    input  wire [                                          7:0] s_axi_awlen,
+    input  wire [                                          2:0] s_axi_awsize,
+    input  wire [                                          1:0] s_axi_awburst,
+    input  wire                                                 s_axi_awvalid,
+    output wire                                                 s_axi_awready,
+    input  wire [                         `HDFE_AXI_DATA_W-1:0] s_axi_wdata,
+    input  wire [                         `HDFE_AXI_STRB_W-1:0] s_axi_wstrb,
+    input  wire                                                 s_axi_wlast,
+    input  wire                                                 s_axi_wvalid,
+    output wire                                                 s_axi_wready,
+    output wire [                                     ID_W-1:0] s_axi_bid,
+    output wire [                                          1:0] s_axi_bresp,
+    output wire                                                 s_axi_bvalid,
+    input  wire                                                 s_axi_bready,
+    input  wire [                                     ID_W-1:0] s_axi_arid,
+    input  wire [                         `HDFE_AXI_ADDR_W-1:0] s_axi_araddr,
+    input  wire [                                          7:0] s_axi_arlen,
+    input  wire [                                          2:0] s_axi_arsize,
+    input  wire [                                          1:0] s_axi_arburst,
+    input  wire                                                 s_axi_arvalid,
+    output wire                                                 s_axi_arready,
+    output wire [                                     ID_W-1:0] s_axi_rid,
+    output wire [                         `HDFE_AXI_DATA_W-1:0] s_axi_rdata,
+    output wire [                                          1:0] s_axi_rresp,
+    output wire                                                 s_axi_rlast,
+    output wire                                                 s_axi_rvalid,
+    input  wire                                                 s_axi_rready,
+    output wire [                       2*NUM_ANT+MAT_TARGET:0] m_tgt_req_valid,
+    input  wire [                       2*NUM_ANT+MAT_TARGET:0] m_tgt_req_ready,
+    output wire [                       2*NUM_ANT+MAT_TARGET:0] m_tgt_req_write,
+    output wire [`HDFE_TGT_ADDR_W*(2*NUM_ANT+1+MAT_TARGET)-1:0] m_tgt_req_addr,
+    output wire [`HDFE_AXI_DATA_W*(2*NUM_ANT+1+MAT_TARGET)-1:0] m_tgt_req_wdata,
+    output wire [               4*(2*NUM_ANT+1+MAT_TARGET)-1:0] m_tgt_req_wen,
+    input  wire [                       2*NUM_ANT+MAT_TARGET:0] m_tgt_rsp_valid,
+    input  wire [`HDFE_AXI_DATA_W*(2*NUM_ANT+1+MAT_TARGET)-1:0] m_tgt_rsp_rdata,
+    input  wire [                       2*NUM_ANT+MAT_TARGET:0] m_tgt_rsp_err
 );
 
-  localparam NUM_TGT = 2 * NUM_ANT + 1;
+  localparam NUM_TGT = 2 * NUM_ANT + 1 + MAT_TARGET;
   localparam TGT_ADDR_W = `HDFE_TGT_ADDR_W;
   localparam DATA_W = `HDFE_AXI_DATA_W;
 
@@ -70,7 +71,8 @@ module hdfe_axi_window #(
   hdfe_axi_window_rd #(
       .NUM_ANT(NUM_ANT),
       .NUM_LUT(NUM_LUT),
-      .ID_W   (ID_W)
+      .ID_W   (ID_W),
+      .MAT_TARGET(MAT_TARGET)
   ) u_rd (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -99,7 +101,8 @@ module hdfe_axi_window #(
   hdfe_axi_window_wr #(
       .NUM_ANT(NUM_ANT),
       .NUM_LUT(NUM_LUT),
-      .ID_W   (ID_W)
+      .ID_W   (ID_W),
+      .MAT_TARGET(MAT_TARGET)
   ) u_wr (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -130,7 +133,8 @@ module hdfe_axi_window #(
   );
 
   hdfe_axi_window_arb #(
-      .NUM_ANT(NUM_ANT)
+      .NUM_ANT(NUM_ANT),
+      .MAT_TARGET(MAT_TARGET)
   ) u_arb (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -1,37 +1,38 @@
 `include "hdfe_defs.vh"
 
 module hdfe_axi_window_arb #(
-    parameter NUM_ANT = 4
+    parameter NUM_ANT    = 4,
+    parameter MAT_TARGET = 0
 ) (
-    input  wire                                      clk,
-    input  wire                                      rst_n,
-    input  wire                                      s_rd_req_valid,
-    output wire                                      s_rd_req_ready,
-    input  wire [                       2*NUM_ANT:0] s_rd_req_target,
-    input  wire [              `HDFE_TGT_ADDR_W-1:0] s_rd_req_addr,
-    output wire                                      s_rd_rsp_valid,
-    output wire                                      s_rd_rsp_err,
-    output wire [              `HDFE_AXI_DATA_W-1:0] s_rd_rsp_rdata,
-    input  wire                                      s_wr_req_valid,
-    output wire                                      s_wr_req_ready,
-    input  wire [                       2*NUM_ANT:0] s_wr_req_target,
-    input  wire [              `HDFE_TGT_ADDR_W-1:0] s_wr_req_addr,
-    input  wire [              `HDFE_AXI_DATA_W-1:0] s_wr_req_wdata,
-    input  wire [                               3:0] s_wr_req_wen,
-    output wire                                      s_wr_rsp_valid,
-    output wire                                      s_wr_rsp_err,
-    output wire [                       2*NUM_ANT:0] m_tgt_req_valid,
-    input  wire [                       2*NUM_ANT:0] m_tgt_req_ready,
-    output wire [                       2*NUM_ANT:0] m_tgt_req_write,
-    output wire [`HDFE_TGT_ADDR_W*(2*NUM_ANT+1)-1:0] m_tgt_req_addr,
-    output wire [`HDFE_AXI_DATA_W*(2*NUM_ANT+1)-1:0] m_tgt_req_wdata,
-    output wire [               4*(2*NUM_ANT+1)-1:0] m_tgt_req_wen,
-    input  wire [                       2*NUM_ANT:0] m_tgt_rsp_valid,
-    input  wire [`HDFE_AXI_DATA_W*(2*NUM_ANT+1)-1:0] m_tgt_rsp_rdata,
-    input  wire [                       2*NUM_ANT:0] m_tgt_rsp_err
+    input  wire                                                 clk,
+    input  wire                                                 rst_n,
+    input  wire                                                 s_rd_req_valid,
+    output wire                                                 s_rd_req_ready,
+    input  wire [                       2*NUM_ANT+MAT_TARGET:0] s_rd_req_target,
+    input  wire [                         `HDFE_TGT_ADDR_W-1:0] s_rd_req_addr,
+    output wire                                                 s_rd_rsp_valid,
+    output wire                                                 s_rd_rsp_err,
+    output wire [                         `HDFE_AXI_DATA_W-1:0] s_rd_rsp_rdata,
+    input  wire                                                 s_wr_req_valid,
+    output wire                                                 s_wr_req_ready,
+    input  wire [                       2*NUM_ANT+MAT_TARGET:0] s_wr_req_target,
+    input  wire [                         `HDFE_TGT_ADDR_W-1:0] s_wr_req_addr,
+    input  wire [                         `HDFE_AXI_DATA_W-1:0] s_wr_req_wdata,
+    input  wire [                                          3:0] s_wr_req_wen,
+    output wire                                                 s_wr_rsp_valid,
+    output wire                                                 s_wr_rsp_err,
+    output wire [                       2*NUM_ANT+MAT_TARGET:0] m_tgt_req_valid,
+    input  wire [                       2*NUM_ANT+MAT_TARGET:0] m_tgt_req_ready,
+    output wire [                       2*NUM_ANT+MAT_TARGET:0] m_tgt_req_write,
+    output wire [`HDFE_TGT_ADDR_W*(2*NUM_ANT+1+MAT_TARGET)-1:0] m_tgt_req_addr,
+    output wire [`HDFE_AXI_DATA_W*(2*NUM_ANT+1+MAT_TARGET)-1:0] m_tgt_req_wdata,
+    output wire [               4*(2*NUM_ANT+1+MAT_TARGET)-1:0] m_tgt_req_wen,
+    input  wire [                       2*NUM_ANT+MAT_TARGET:0] m_tgt_rsp_valid,
+    input  wire [`HDFE_AXI_DATA_W*(2*NUM_ANT+1+MAT_TARGET)-1:0] m_tgt_rsp_rdata,
+    input  wire [                       2*NUM_ANT+MAT_TARGET:0] m_tgt_rsp_err
 );
 
-  localparam NUM_TGT = 2 * NUM_ANT + 1;
+  localparam NUM_TGT = 2 * NUM_ANT + 1 + MAT_TARGET;
   localparam TGT_ADDR_W = `HDFE_TGT_ADDR_W;
   localparam DATA_W = `HDFE_AXI_DATA_W;
 

@@ -1,38 +1,39 @@
 `include "hdfe_defs.vh"
 
 module hdfe_axi_window_rd #(
-    parameter NUM_ANT = 4,
-    parameter NUM_LUT = 12,
-    parameter ID_W    = 4
+    parameter NUM_ANT    = 4,
+    parameter NUM_LUT    = 12,
+    parameter ID_W       = 4,
+    parameter MAT_TARGET = 0
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire [            ID_W-1:0] s_axi_arid,
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire [              ID_W-1:0] s_axi_arid,
     // low address bits unused, beats are decoded per 16-byte word
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`HDFE_AXI_ADDR_W-1:0] s_axi_araddr,
+    input  wire [  `HDFE_AXI_ADDR_W-1:0] s_axi_araddr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [                 7:0] s_axi_arlen,
-    input  wire [                 2:0] s_axi_arsize,
-    input  wire [                 1:0] s_axi_arburst,
-    input  wire                        s_axi_arvalid,
-    output wire                        s_axi_arready,
-    output wire [            ID_W-1:0] s_axi_rid,
-    output wire [`HDFE_AXI_DATA_W-1:0] s_axi_rdata,
-    output wire [                 1:0] s_axi_rresp,
-    output wire                        s_axi_rlast,
-    output wire                        s_axi_rvalid,
-    input  wire                        s_axi_rready,
-    output wire                        m_req_valid,
-    input  wire                        m_req_ready,
-    output wire [         2*NUM_ANT:0] m_req_target,
-    output wire [`HDFE_TGT_ADDR_W-1:0] m_req_addr,
-    input  wire                        m_rsp_valid,
-    input  wire                        m_rsp_err,
-    input  wire [`HDFE_AXI_DATA_W-1:0] m_rsp_rdata
+    input  wire [                   7:0] s_axi_arlen,
+    input  wire [                   2:0] s_axi_arsize,
+    input  wire [                   1:0] s_axi_arburst,
+    input  wire                          s_axi_arvalid,
+    output wire                          s_axi_arready,
+    output wire [              ID_W-1:0] s_axi_rid,
+    output wire [  `HDFE_AXI_DATA_W-1:0] s_axi_rdata,
+    output wire [                   1:0] s_axi_rresp,
+    output wire                          s_axi_rlast,
+    output wire                          s_axi_rvalid,
+    input  wire                          s_axi_rready,
+    output wire                          m_req_valid,
+    input  wire                          m_req_ready,
+    output wire [2*NUM_ANT+MAT_TARGET:0] m_req_target,
+    output wire [  `HDFE_TGT_ADDR_W-1:0] m_req_addr,
+    input  wire                          m_rsp_valid,
+    input  wire                          m_rsp_err,
+    input  wire [  `HDFE_AXI_DATA_W-1:0] m_rsp_rdata
 );
 
-  localparam NUM_TGT = 2 * NUM_ANT + 1;
+  localparam NUM_TGT = 2 * NUM_ANT + 1 + MAT_TARGET;
   localparam WORD_W = `HDFE_AXI_ADDR_W - 4;
   localparam TGT_ADDR_W = `HDFE_TGT_ADDR_W;
   localparam DATA_W = `HDFE_AXI_DATA_W;
@@ -103,7 +104,8 @@ module hdfe_axi_window_rd #(
 
   hdfe_axi_window_decode #(
       .NUM_ANT(NUM_ANT),
-      .NUM_LUT(NUM_LUT)
+      .NUM_LUT   (NUM_LUT),
+      .MAT_TARGET(MAT_TARGET)
   ) u_decode (
       .word_addr  (burst_addr_reg),
       .target     (decode_target),

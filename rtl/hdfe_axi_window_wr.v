@@ -1,45 +1,46 @@
 `include "hdfe_defs.vh"
 
 module hdfe_axi_window_wr #(
-    parameter NUM_ANT = 4,
-    parameter NUM_LUT = 12,
-    parameter ID_W    = 4
+    parameter NUM_ANT    = 4,
+    parameter NUM_LUT    = 12,
+    parameter ID_W       = 4,
+    parameter MAT_TARGET = 0
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire [            ID_W-1:0] s_axi_awid,
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire [              ID_W-1:0] s_axi_awid,
     // low address bits unused, beats are decoded per 16-byte word
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`HDFE_AXI_ADDR_W-1:0] s_axi_awaddr,
+    input  wire [  `HDFE_AXI_ADDR_W-1:0] s_axi_awaddr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [                 7:0] s_axi_awlen,
-    input  wire [                 2:0] s_axi_awsize,
-    input  wire [                 1:0] s_axi_awburst,
-    input  wire                        s_axi_awvalid,
-    output wire                        s_axi_awready,
-    input  wire [`HDFE_AXI_DATA_W-1:0] s_axi_wdata,
-    input  wire [`HDFE_AXI_STRB_W-1:0] s_axi_wstrb,
+    input  wire [                   7:0] s_axi_awlen,
+    input  wire [                   2:0] s_axi_awsize,
+    input  wire [                   1:0] s_axi_awburst,
+    input  wire                          s_axi_awvalid,
+    output wire                          s_axi_awready,
+    input  wire [  `HDFE_AXI_DATA_W-1:0] s_axi_wdata,
+    input  wire [  `HDFE_AXI_STRB_W-1:0] s_axi_wstrb,
     // unused, the beat count comes from awlen
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire                        s_axi_wlast,
+    input  wire                          s_axi_wlast,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                        s_axi_wvalid,
-    output wire                        s_axi_wready,
-    output wire [            ID_W-1:0] s_axi_bid,
-    output wire [                 1:0] s_axi_bresp,
-    output wire                        s_axi_bvalid,
-    input  wire                        s_axi_bready,
-    output wire                        m_req_valid,
-    input  wire                        m_req_ready,
-    output wire [         2*NUM_ANT:0] m_req_target,
-    output wire [`HDFE_TGT_ADDR_W-1:0] m_req_addr,
-    output wire [`HDFE_AXI_DATA_W-1:0] m_req_wdata,
-    output wire [                 3:0] m_req_wen,
-    input  wire                        m_rsp_valid,
-    input  wire                        m_rsp_err
+    input  wire                          s_axi_wvalid,
+    output wire                          s_axi_wready,
+    output wire [              ID_W-1:0] s_axi_bid,
+    output wire [                   1:0] s_axi_bresp,
+    output wire                          s_axi_bvalid,
+    input  wire                          s_axi_bready,
+    output wire                          m_req_valid,
+    input  wire                          m_req_ready,
+    output wire [2*NUM_ANT+MAT_TARGET:0] m_req_target,
+    output wire [  `HDFE_TGT_ADDR_W-1:0] m_req_addr,
+    output wire [  `HDFE_AXI_DATA_W-1:0] m_req_wdata,
+    output wire [                   3:0] m_req_wen,
+    input  wire                          m_rsp_valid,
+    input  wire                          m_rsp_err
 );
 
-  localparam NUM_TGT = 2 * NUM_ANT + 1;
+  localparam NUM_TGT = 2 * NUM_ANT + 1 + MAT_TARGET;
   localparam WORD_W = `HDFE_AXI_ADDR_W - 4;
   localparam TGT_ADDR_W = `HDFE_TGT_ADDR_W;
   localparam DATA_W = `HDFE_AXI_DATA_W;
@@ -119,7 +120,8 @@ module hdfe_axi_window_wr #(
 
   hdfe_axi_window_decode #(
       .NUM_ANT(NUM_ANT),
-      .NUM_LUT(NUM_LUT)
+      .NUM_LUT   (NUM_LUT),
+      .MAT_TARGET(MAT_TARGET)
   ) u_decode (
       .word_addr  (burst_addr_reg),
       .target     (decode_target),

@@ -1,27 +1,30 @@
 `include "hdfe_defs.vh"
 
 module hdfe_obs_capbuf (
-    input  wire                         clk,
-    input  wire                         hw_rst_n,
-    input  wire                         bus_block,
-    input  wire                         xu_we,
-    input  wire [                 10:0] xu_addr,
-    input  wire [`HDFE_CAP_MACRO_W-1:0] x_wdata,
-    input  wire [`HDFE_CAP_MACRO_W-1:0] u_wdata,
-    input  wire                         y_we,
-    input  wire [                 10:0] y_addr,
-    input  wire [`HDFE_CAP_MACRO_W-1:0] y_wdata,
-    output wire                         write_pending,
-    output wire                         bus_write,
-    input  wire                         s_cap_req_valid,
-    output wire                         s_cap_req_ready,
-    input  wire                         s_cap_req_write,
-    input  wire [ `HDFE_TGT_ADDR_W-1:0] s_cap_req_addr,
-    input  wire [ `HDFE_AXI_DATA_W-1:0] s_cap_req_wdata,
-    input  wire [                  3:0] s_cap_req_wen,
-    output wire                         s_cap_rsp_valid,
-    output wire [ `HDFE_AXI_DATA_W-1:0] s_cap_rsp_rdata,
-    output wire                         s_cap_rsp_err
+    input  wire                           clk,
+    input  wire                           hw_rst_n,
+    input  wire                           bus_block,
+    input  wire                           xu_we,
+    input  wire [                   10:0] xu_addr,
+    input  wire [  `HDFE_CAP_MACRO_W-1:0] x_wdata,
+    input  wire [  `HDFE_CAP_MACRO_W-1:0] u_wdata,
+    input  wire                           y_we,
+    input  wire [                   10:0] y_addr,
+    input  wire [  `HDFE_CAP_MACRO_W-1:0] y_wdata,
+    output wire                           write_pending,
+    output wire                           bus_write,
+    input  wire                           eng_rd_en,
+    input  wire [   3*`HDFE_CAP_RD_W-1:0] eng_rd_addr,
+    output wire [3*`HDFE_CAP_MACRO_W-1:0] eng_rd_data,
+    input  wire                           s_cap_req_valid,
+    output wire                           s_cap_req_ready,
+    input  wire                           s_cap_req_write,
+    input  wire [   `HDFE_TGT_ADDR_W-1:0] s_cap_req_addr,
+    input  wire [   `HDFE_AXI_DATA_W-1:0] s_cap_req_wdata,
+    input  wire [                    3:0] s_cap_req_wen,
+    output wire                           s_cap_rsp_valid,
+    output wire [   `HDFE_AXI_DATA_W-1:0] s_cap_rsp_rdata,
+    output wire                           s_cap_rsp_err
 );
 
   localparam SIGNALS = 3;
@@ -188,9 +191,26 @@ module hdfe_obs_capbuf (
   genvar mac;
   generate
     for (sig = 0; sig < SIGNALS; sig = sig + 1) begin : g_signal
-      wire              capture_we;
-      wire [      10:0] capture_addr;
-      wire [WORD_W-1:0] capture_wdata;
+      wire                         capture_we;
+      wire    [              10:0] capture_addr;
+      wire    [        WORD_W-1:0] capture_wdata;
+      wire    [`HDFE_CAP_RD_W-1:0] eng_addr = eng_rd_addr[sig*`HDFE_CAP_RD_W+:`HDFE_CAP_RD_W];
+      reg     [       MACRO_W-1:0] eng_macro_reg;
+      reg     [        WORD_W-1:0] eng_word;
+      integer                      eng_ram;
+
+      // engine read data, one cycle after the request
+      always @(posedge clk) begin
+        if (eng_rd_en) eng_macro_reg <= eng_addr[10:8];
+      end
+
+      always @(*) begin
+        eng_word = {WORD_W{1'b0}};
+        for (eng_ram = 0; eng_ram < MACROS; eng_ram = eng_ram + 1)
+        if (eng_macro_reg == eng_ram[MACRO_W-1:0]) eng_word = ram_rdata[sig*MACROS+eng_ram];
+      end
+
+      assign eng_rd_data[sig*WORD_W+:WORD_W] = eng_word;
 
       if (sig == 0) begin : g_x
         assign capture_we    = xu_we;
@@ -210,6 +230,7 @@ module hdfe_obs_capbuf (
         wire              capture_hit;
         wire              bus_read_hit;
         wire              bus_write_hit;
+        wire              eng_hit;
         wire              ram_en;
         wire              ram_we;
         wire [ ROW_W-1:0] ram_addr;
@@ -218,10 +239,11 @@ module hdfe_obs_capbuf (
         assign capture_hit = capture_we & (capture_addr[10:8] == mac);
         assign bus_read_hit = p1_access & (p1_signal_reg == sig) & (p1_macro_reg == mac);
         assign bus_write_hit = p3_store_reg & (p3_signal_reg == sig) & (p3_macro_reg == mac);
-        assign ram_en = capture_hit | bus_read_hit | bus_write_hit;
+        assign eng_hit = eng_rd_en & (eng_addr[10:8] == mac);
+        assign ram_en = capture_hit | bus_read_hit | bus_write_hit | eng_hit;
         assign ram_we = capture_hit | bus_write_hit;
         assign ram_addr      = capture_hit ? capture_addr[ROW_W-1:0] :
-            bus_write_hit ? p3_row_reg : p1_row_reg;
+            bus_write_hit ? p3_row_reg : bus_read_hit ? p1_row_reg : eng_addr[ROW_W-1:0];
         assign ram_wdata = capture_hit ? capture_wdata : p3_word_reg;
 
         hdfe_ram_sp #(

@@ -1,7 +1,8 @@
 `include "hdfe_defs.vh"
 
 module hdfe_obs_capture #(
-    parameter NUM_ANT = 4
+    parameter NUM_ANT = 4,
+    parameter EPOCH_W = 32
 ) (
     input  wire                           clk,
     input  wire                           rst_n,
@@ -33,6 +34,13 @@ module hdfe_obs_capture #(
     output wire                           capture_end,
     output wire                           capture_done,
     output wire                           buffer_full,
+    output wire [                    1:0] capture_ant,
+    output wire [            EPOCH_W-1:0] capture_epoch,
+    output wire                           capture_bank,
+    input  wire                           processing,
+    input  wire                           cap_rd_en,
+    input  wire [   3*`HDFE_CAP_RD_W-1:0] cap_rd_addr,
+    output wire [3*`HDFE_CAP_MACRO_W-1:0] cap_rd_data,
     output wire [                    1:0] obs_ant_sel,
     output wire                           obs_settle,
     output wire [                   31:0] obs_status,
@@ -59,7 +67,6 @@ module hdfe_obs_capture #(
   localparam integer LAST_INDEX = `HDFE_CAP_SAMPLES / 2 - 1;
   localparam [INDEX_W-1:0] BEAT_LAST = LAST_INDEX[INDEX_W-1:0];
   localparam DELAY_W = `HDFE_OBS_DELAY_W;
-  localparam EPOCH_W = 32;
 
   // selected antenna
   reg     [ BEAT_W-1:0] sel_x;
@@ -101,7 +108,7 @@ module hdfe_obs_capture #(
   wire write_pending;
   wire start_now;
 
-  assign start_now = rst_n & armed & sym_dl & ~sel_tok_busy & ~write_pending;
+  assign start_now = rst_n & armed & sym_dl & ~sel_tok_busy & ~write_pending & ~processing;
 
   // tap and stream, one stage
   reg [ BEAT_W-1:0] x_reg;
@@ -266,7 +273,7 @@ module hdfe_obs_capture #(
   hdfe_obs_capbuf u_buf (
       .clk            (clk),
       .hw_rst_n       (hw_rst_n),
-      .bus_block      (~rst_n | running_reg | start_now),
+      .bus_block      (~rst_n | running_reg | start_now | processing),
       .xu_we          (xu_we),
       .xu_addr        (xu_index_reg[INDEX_W-1:2]),
       .x_wdata        ({x_reg, x_pack_reg}),
@@ -276,6 +283,9 @@ module hdfe_obs_capture #(
       .y_wdata        ({y_reg, y_pack_reg}),
       .write_pending  (write_pending),
       .bus_write      (bus_write),
+      .eng_rd_en      (cap_rd_en & processing),
+      .eng_rd_addr    (cap_rd_addr),
+      .eng_rd_data    (cap_rd_data),
       .s_cap_req_valid(s_cap_req_valid),
       .s_cap_req_ready(s_cap_req_ready),
       .s_cap_req_write(s_cap_req_write),
@@ -329,6 +339,9 @@ module hdfe_obs_capture #(
   assign capture_end = discard | finish;
   assign capture_done = finish;
   assign buffer_full = full_reg;
+  assign capture_ant = tag_ant_reg;
+  assign capture_epoch = tag_epoch_reg;
+  assign capture_bank = tag_bank_reg;
   assign obs_ant_sel = ant_sel;
   assign obs_settle = settling;
   assign obs_status = {

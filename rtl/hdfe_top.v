@@ -65,10 +65,13 @@ module hdfe_top #(
     output wire                            irq
 );
 
-  localparam integer NUM_TGT = 2 * NUM_ANT + 1;
+  localparam integer NUM_TGT = 2 * NUM_ANT + 2;
   localparam integer TGT_CAP = 0;
   localparam integer TGT_PULSE = 1;
   localparam integer TGT_LUT = 1 + NUM_ANT;
+  localparam integer TGT_MAT = 1 + 2 * NUM_ANT;
+  localparam integer CAP_ADDR_W = 3 * `HDFE_CAP_RD_W;
+  localparam integer CAP_DATA_W = 3 * `HDFE_CAP_MACRO_W;
   localparam integer CNT_W = `HDFE_ANT_COUNTERS * 32;
 
   // soft resets
@@ -128,10 +131,24 @@ module hdfe_top #(
   wire [              NUM_ANT-1:0] exit_flip;
   wire [              NUM_ANT-1:0] tok_busy;
 
-  // engine flip slot, idle until the adaptation engine is attached
+  // engine flip slot
+  wire [              NUM_ANT-1:0] eng_flip_req;
+  wire [           NUM_ANT*32-1:0] eng_flip_epoch;
+  wire [              NUM_ANT-1:0] eng_flip_bank;
   wire [              NUM_ANT-1:0] eng_flip_done;
   wire [              NUM_ANT-1:0] eng_flip_refused;
   wire [              NUM_ANT-1:0] sw_flip_busy;
+
+  // lut builder requests, one port per antenna
+  wire [                 NUM_ANT-1:0] bld_req_valid;
+  wire [                 NUM_ANT-1:0] bld_req_ready;
+  wire                                bld_req_write;
+  wire [                         8:0] bld_req_addr;
+  wire [        `HDFE_AXI_DATA_W-1:0] bld_req_wdata;
+  wire [                 NUM_ANT-1:0] bld_rsp_valid;
+  wire [NUM_ANT*`HDFE_AXI_DATA_W-1:0] bld_rsp_rdata;
+  wire [                 NUM_ANT-1:0] bld_rsp_err;
+  wire [                 NUM_ANT-1:0] bld_work_bank;
 
   // observation signals
   wire [                     31:0] obs_ctrl;
@@ -163,6 +180,40 @@ module hdfe_top #(
   wire                             capture_end;
   wire                             capture_done;
   wire                             buffer_full;
+
+  // adaptation engine signals
+  wire                             eng_reg_sel;
+  wire                             eng_reg_write;
+  wire [                     15:0] eng_reg_addr;
+  wire [                     31:0] eng_reg_wdata;
+  wire [                     31:0] eng_reg_wmask;
+  wire [                     31:0] eng_reg_rdata;
+  wire                             eng_reg_mapped;
+  wire                             eng_reg_wr_error;
+  wire [                      3:0] ev_engine;
+  wire [              NUM_ANT-1:0] eng_idle;
+  wire [                      1:0] capture_ant;
+  wire [                     31:0] capture_epoch;
+  wire                             capture_bank;
+  wire                             processing;
+  wire                             cap_rd_en;
+  wire [           CAP_ADDR_W-1:0] cap_rd_addr;
+  wire [           CAP_DATA_W-1:0] cap_rd_data;
+
+  // protection and statistics signals
+  localparam integer CCDF_W = `HDFE_CCDF_BINS * `HDFE_POWER_W;
+  localparam integer SNAP_W = `HDFE_METER_SNAP_W;
+  wire [              NUM_ANT-1:0] ovp_clear;
+  wire [              NUM_ANT-1:0] ovp_fault;
+  wire [              NUM_ANT-1:0] ev_overpower;
+  wire [           NUM_ANT*32-1:0] meter_len;
+  wire [       NUM_ANT*CCDF_W-1:0] ccdf_thresh;
+  wire [              NUM_ANT-1:0] meter_ready_clear;
+  wire [              NUM_ANT-1:0] meter_overrun_clear;
+  wire [              NUM_ANT-1:0] meter_ready;
+  wire [              NUM_ANT-1:0] meter_overrun;
+  wire [       NUM_ANT*SNAP_W-1:0] meter_snap;
+  wire [              NUM_ANT-1:0] ev_meter;
 
   // window targets
   wire [                  NUM_TGT-1:0] tgt_req_valid;
@@ -228,14 +279,35 @@ module hdfe_top #(
       .cap_discard_count(cap_discard_count),
       .ev_cap_done      (ev_cap_done),
       .ev_cap_discard   (ev_cap_discard),
+      .eng_reg_sel      (eng_reg_sel),
+      .eng_reg_write    (eng_reg_write),
+      .eng_reg_addr     (eng_reg_addr),
+      .eng_reg_wdata    (eng_reg_wdata),
+      .eng_reg_wmask    (eng_reg_wmask),
+      .eng_reg_rdata    (eng_reg_rdata),
+      .eng_reg_mapped   (eng_reg_mapped),
+      .eng_reg_wr_error (eng_reg_wr_error),
+      .ev_engine        (ev_engine),
+      .ovp_clear          (ovp_clear),
+      .ovp_fault          (ovp_fault),
+      .ev_overpower       (ev_overpower),
+      .meter_len          (meter_len),
+      .ccdf_thresh        (ccdf_thresh),
+      .meter_ready_clear  (meter_ready_clear),
+      .meter_overrun_clear(meter_overrun_clear),
+      .meter_ready        (meter_ready),
+      .meter_overrun      (meter_overrun),
+      .meter_snap         (meter_snap),
+      .ev_meter           (ev_meter),
       .irq              (irq)
   );
 
   // memory window
   hdfe_axi_window #(
-      .NUM_ANT(NUM_ANT),
-      .NUM_LUT(NUM_LUT),
-      .ID_W   (AXI_ID_W)
+      .NUM_ANT   (NUM_ANT),
+      .NUM_LUT   (NUM_LUT),
+      .ID_W      (AXI_ID_W),
+      .MAT_TARGET(1)
   ) u_window (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -297,10 +369,10 @@ module hdfe_top #(
           .req_tag         (req_tag[ant*`HDFE_TIME_W+:`HDFE_TIME_W]),
           .req_cancel      (req_cancel[ant]),
           .adapt_en_req    (adapt_en[ant]),
-          .eng_idle        (1'b1),
-          .eng_flip_req    (1'b0),
-          .eng_flip_epoch  (32'd0),
-          .eng_flip_bank   (1'b0),
+          .eng_idle        (eng_idle[ant]),
+          .eng_flip_req    (eng_flip_req[ant]),
+          .eng_flip_epoch  (eng_flip_epoch[ant*32+:32]),
+          .eng_flip_bank   (eng_flip_bank[ant]),
           .eng_flip_done   (eng_flip_done[ant]),
           .eng_flip_refused(eng_flip_refused[ant]),
           .accept          (accept[ant]),
@@ -363,12 +435,32 @@ module hdfe_top #(
           .s_lut_rsp_valid  (tgt_rsp_valid[LUT]),
           .s_lut_rsp_rdata  (tgt_rsp_rdata[LUT*`HDFE_AXI_DATA_W+:`HDFE_AXI_DATA_W]),
           .s_lut_rsp_err    (tgt_rsp_err[LUT]),
+          .s_bld_req_valid  (bld_req_valid[ant]),
+          .s_bld_req_ready  (bld_req_ready[ant]),
+          .s_bld_req_write  (bld_req_write),
+          .s_bld_req_addr   (bld_req_addr),
+          .s_bld_req_wdata  (bld_req_wdata),
+          .s_bld_rsp_valid  (bld_rsp_valid[ant]),
+          .s_bld_rsp_rdata  (bld_rsp_rdata[ant*`HDFE_AXI_DATA_W+:`HDFE_AXI_DATA_W]),
+          .s_bld_rsp_err    (bld_rsp_err[ant]),
+          .bld_work_bank    (bld_work_bank[ant]),
           .cap_x            (cap_x[ant*`HDFE_DAC_W+:`HDFE_DAC_W]),
           .cap_u            (cap_u[ant*`HDFE_DAC_W+:`HDFE_DAC_W]),
           .cap_sb           (cap_sb[ant*`HDFE_SB_W+:`HDFE_SB_W]),
           .cap_valid        (cap_valid[ant]),
           .out_quiet        (out_quiet[ant]),
-          .counters         (counters[ant*CNT_W+:CNT_W])
+          .counters         (counters[ant*CNT_W+:CNT_W]),
+          .ovp_clear          (ovp_clear[ant]),
+          .ovp_fault          (ovp_fault[ant]),
+          .ev_overpower       (ev_overpower[ant]),
+          .meter_len          (meter_len[ant*32+:32]),
+          .ccdf_thresh        (ccdf_thresh[ant*CCDF_W+:CCDF_W]),
+          .meter_ready_clear  (meter_ready_clear[ant]),
+          .meter_overrun_clear(meter_overrun_clear[ant]),
+          .meter_ready        (meter_ready[ant]),
+          .meter_overrun      (meter_overrun[ant]),
+          .meter_snap         (meter_snap[ant*SNAP_W+:SNAP_W]),
+          .ev_meter           (ev_meter[ant])
       );
     end
   endgenerate
@@ -391,6 +483,7 @@ module hdfe_top #(
       .obs_ant_ctrl (obs_ant_ctrl),
       .cap_sb       (cap_sb),
       .cap_valid    (cap_valid),
+      .accept_sos   (accept_sos),
       .out_quiet    (out_quiet),
       .path_rst_n   (path_rst_n),
       .capture_start(capture_start),
@@ -435,6 +528,13 @@ module hdfe_top #(
       .capture_end      (capture_end),
       .capture_done     (capture_done),
       .buffer_full      (buffer_full),
+      .capture_ant      (capture_ant),
+      .capture_epoch    (capture_epoch),
+      .capture_bank     (capture_bank),
+      .processing       (processing),
+      .cap_rd_en        (cap_rd_en),
+      .cap_rd_addr      (cap_rd_addr),
+      .cap_rd_data      (cap_rd_data),
       .obs_ant_sel      (obs_ant_sel),
       .obs_settle       (obs_settle),
       .obs_status       (obs_status),
@@ -456,10 +556,69 @@ module hdfe_top #(
       .s_cap_rsp_err    (tgt_rsp_err[TGT_CAP])
   );
 
+  // adaptation engine
+  hdfe_adapt_engine #(
+      .NUM_ANT  (NUM_ANT),
+      .NUM_LUT  (NUM_LUT),
+      .NUM_COEF (NUM_COEF),
+      .NUM_LANES(NUM_LANES)
+  ) u_engine (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .eng_rst_n       (engine_rst_n),
+      .path_rst_n      (path_rst_n),
+      .adapt_en        (adapt_en),
+      .eng_owner       (eng_owner),
+      .act_grp         (act_grp),
+      .epoch           (epoch),
+      .act_bank        (act_bank),
+      .capture_done    (capture_done),
+      .capture_ant     (capture_ant),
+      .capture_epoch   (capture_epoch),
+      .capture_bank    (capture_bank),
+      .processing      (processing),
+      .cap_rd_en       (cap_rd_en),
+      .cap_rd_addr     (cap_rd_addr),
+      .cap_rd_data     (cap_rd_data),
+      .reg_sel         (eng_reg_sel),
+      .reg_write       (eng_reg_write),
+      .reg_addr        (eng_reg_addr),
+      .reg_wdata       (eng_reg_wdata),
+      .reg_wmask       (eng_reg_wmask),
+      .reg_rdata       (eng_reg_rdata),
+      .reg_mapped      (eng_reg_mapped),
+      .reg_wr_error    (eng_reg_wr_error),
+      .ev_engine       (ev_engine),
+      .eng_idle        (eng_idle),
+      .eng_flip_req    (eng_flip_req),
+      .eng_flip_epoch  (eng_flip_epoch),
+      .eng_flip_bank   (eng_flip_bank),
+      .eng_flip_done   (eng_flip_done),
+      .eng_flip_refused(eng_flip_refused),
+      .bld_req_valid   (bld_req_valid),
+      .bld_req_ready   (bld_req_ready),
+      .bld_req_write   (bld_req_write),
+      .bld_req_addr    (bld_req_addr),
+      .bld_req_wdata   (bld_req_wdata),
+      .bld_rsp_valid   (bld_rsp_valid),
+      .bld_rsp_rdata   (bld_rsp_rdata),
+      .bld_rsp_err     (bld_rsp_err),
+      .bld_work_bank   (bld_work_bank),
+      .s_mat_req_valid (tgt_req_valid[TGT_MAT]),
+      .s_mat_req_ready (tgt_req_ready[TGT_MAT]),
+      .s_mat_req_write (tgt_req_write[TGT_MAT]),
+      .s_mat_req_addr  (tgt_req_addr[TGT_MAT*`HDFE_TGT_ADDR_W+:`HDFE_TGT_ADDR_W]),
+      .s_mat_req_wdata (tgt_req_wdata[TGT_MAT*`HDFE_AXI_DATA_W+:`HDFE_AXI_DATA_W]),
+      .s_mat_req_wen   (tgt_req_wen[TGT_MAT*4+:4]),
+      .s_mat_rsp_valid (tgt_rsp_valid[TGT_MAT]),
+      .s_mat_rsp_rdata (tgt_rsp_rdata[TGT_MAT*`HDFE_AXI_DATA_W+:`HDFE_AXI_DATA_W]),
+      .s_mat_rsp_err   (tgt_rsp_err[TGT_MAT])
+  );
+
   // outputs with no consumer yet, and upper target address bits that the
   // pulse and LUT ports do not decode
   wire unused_ok;
 
-  assign unused_ok = &{1'b0, eng_flip_done, eng_flip_refused, sw_flip_busy, tgt_req_addr};
+  assign unused_ok = &{1'b0, sw_flip_busy, tgt_req_addr};
 
 endmodule

@@ -262,6 +262,35 @@
 #define HDFE_ANT_CCDF_BASE  0x200u
 #define HDFE_ANT_CCDF_LAST  0x23Cu
 
+/* protection */
+#define HDFE_GRP_OVP_THRESH    12
+#define HDFE_GRP_OVP_CTRL      13
+#define HDFE_GRP_PROT_MAPPED   14
+#define HDFE_OVP_AVG_LSB       0
+#define HDFE_OVP_AVG_W         3
+#define HDFE_OVP_AVG_MAX       6
+#define HDFE_OVP_SHUT_DELAY    10
+#define HDFE_OVP_SHUT_STEP     0x008000000u
+#define HDFE_DEF_OVP_THRESH    0x00000000u
+#define HDFE_DEF_OVP_CTRL      0x00000000u
+#define HDFE_ANT_OVP_STATUS    0x140u
+#define HDFE_ANT_METER_STATUS  0x144u
+#define HDFE_ANT_METER_LEN     0x148u
+#define HDFE_ANT_METER_WINDOW  0x14Cu
+#define HDFE_ANT_POWER_SUM_LO  0x150u
+#define HDFE_ANT_POWER_SUM_HI  0x154u
+#define HDFE_ANT_POWER_PEAK    0x158u
+#define HDFE_ANT_CCDF_THRESH   0x200u
+#define HDFE_ANT_CCDF_COUNT    0x220u
+#define HDFE_CCDF_BINS         8
+#define HDFE_OVP_FAULT_BIT     0
+#define HDFE_METER_READY_BIT   0
+#define HDFE_METER_OVERRUN_BIT 1
+#define HDFE_DEF_METER_LEN     0x00010000u
+#define HDFE_POWER_W           32
+#define HDFE_POWER_SUM_W       64
+#define HDFE_METER_SNAP_W      384
+
 /* engine window map and formats */
 #define HDFE_WIN_MAT_BASE   0x300000u
 #define HDFE_WIN_COEF_BASE  0x302000u
@@ -280,6 +309,102 @@
 #define HDFE_CAP_RD_W       11
 #define HDFE_FP_ADD_LAT     4
 #define HDFE_FP_MUL_LAT     4
+
+/* adaptation controller */
+#define HDFE_PHASE_W           4
+#define HDFE_PHASE_IDLE        0u
+#define HDFE_PHASE_ALIGN       1u
+#define HDFE_PHASE_ACCUM       2u
+#define HDFE_PHASE_SOLVE       3u
+#define HDFE_PHASE_BUILD       4u
+#define HDFE_PHASE_EVAL        6u
+#define HDFE_ES_PROC_BIT       0
+#define HDFE_ES_MATRIX_BIT     1
+#define HDFE_ES_ALIGN_FAIL_BIT 2
+#define HDFE_ES_ANT_LSB        4
+#define HDFE_ES_PHASE_LSB      8
+#define HDFE_ES_REASON_LSB     12
+#define HDFE_ITER_W            3
+#define HDFE_ITER_IDLE         0u
+#define HDFE_ITER_WAIT         1u
+#define HDFE_ITER_EVAL         2u
+#define HDFE_ITER_RETRY        3u
+#define HDFE_ITER_UNDO         4u
+#define HDFE_HALT_W            4
+#define HDFE_HALT_NONE         0u
+#define HDFE_HALT_ROLLBACKS    1u
+#define HDFE_HALT_REFUSALS     2u
+#define HDFE_HALT_SATURATION   3u
+#define HDFE_HALT_CEILING      4u
+#define HDFE_HALT_TARGET       5u
+#define HDFE_AS_STATE_LSB      0
+#define HDFE_AS_HALT_BIT       4
+#define HDFE_AS_REASON_LSB     8
+#define HDFE_AS_ROLLBK_LSB     16
+#define HDFE_AS_REFUSE_LSB     20
+#define HDFE_EV_HALT           0
+#define HDFE_EV_MATRIX         1
+#define HDFE_EV_REFUSED        2
+#define HDFE_EV_ROLLBACK       3
+#define HDFE_EV_W              4
+#define HDFE_ADAPT_STAT_REGS   9
+#define HDFE_COEF_MAP_W        7
+#define HDFE_DELAY_PAIR_W      6
+#define HDFE_MU_W              16
+#define HDFE_MIN_N_W           16
+#define HDFE_LIM_ROLLBK_LSB    0
+#define HDFE_LIM_REFUSE_LSB    4
+#define HDFE_LIM_COUNT_W       4
+#define HDFE_LIM_SAT_LSB       16
+#define HDFE_LIM_SAT_W         16
+#define HDFE_DEF_ADAPT_MU      0x00004000u
+#define HDFE_DEF_ADAPT_DELTA   0x358637BDu
+#define HDFE_DEF_ADAPT_PIVOT   0x3727C5ACu
+#define HDFE_DEF_ADAPT_MARGIN  0x3FA00000u
+#define HDFE_DEF_ADAPT_CEIL    0x3DCCCCCDu
+#define HDFE_DEF_ADAPT_LIMITS  0x00400043u
+#define HDFE_DEF_ADAPT_MIN_E   0x3F800000u
+#define HDFE_DEF_ADAPT_MIN_N   0x00002000u
+
+/* accumulator */
+#define HDFE_NE_POW_W       17
+#define HDFE_NE_SLOT_W      36
+#define HDFE_NE_ACC_W       52
+#define HDFE_NE_EXP_W       10
+#define HDFE_NE_CROSS_LANES 4
+
+/* solver */
+#define HDFE_SOLVE_REASON_W  4
+#define HDFE_SOLVE_OK        0u
+#define HDFE_SOLVE_FEW       1u
+#define HDFE_SOLVE_EMPTY     2u
+#define HDFE_SOLVE_SINGULAR  3u
+#define HDFE_SOLVE_NONFINITE 4u
+
+/* alignment */
+#define HDFE_ALIGN_LANES     16
+#define HDFE_ALIGN_CORR_W    44
+#define HDFE_ALIGN_KEY_W     30
+#define HDFE_ALIGN_KEY_EXP_W 7
+#define HDFE_ALIGN_WIDE_W    56
+#define HDFE_ALIGN_MANT_W    16
+#define HDFE_ALIGN_EXP_W     10
+#define HDFE_ALIGN_PEAK_W    36
+#define HDFE_ALIGN_OP_NORM   0u
+#define HDFE_ALIGN_OP_MUL    1u
+#define HDFE_ALIGN_OP_MAG    2u
+#define HDFE_ALIGN_OP_RECIP  3u
+#define HDFE_ALIGN_CORR_U0   48
+#define HDFE_ALIGN_CORR_Y0   31
+#define HDFE_ALIGN_CORR_ADV  2064
+#define HDFE_ALIGN_CORR_SKIP 16
+#define HDFE_ALIGN_BEATS     8128
+
+/* lut builder */
+#define HDFE_LUT_POWERS      8
+#define HDFE_LUT_FRAC        14
+#define HDFE_LUT_TABLE_WORDS 16
+#define HDFE_MAT_COEF_BASE   0x400u
 
 /* address helpers */
 #define HDFE_ANT_ADDR(ant, off) \

@@ -248,7 +248,7 @@ endmodule
 
 bind hdfe_axi_window hdfe_axi_check #(
     .ID_W   (ID_W),
-    .NUM_TGT(2 * NUM_ANT + 1)
+    .NUM_TGT(2 * NUM_ANT + 1 + MAT_TARGET)
 ) u_axi_check (
     .clk            (clk),
     .rst_n          (rst_n),

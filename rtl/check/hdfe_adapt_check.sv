@@ -1,0 +1,194 @@
+module hdfe_adapt_ctrl_check #(
+    parameter int NUM_ANT = 4
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               hw_rst_n,
+    input logic [NUM_ANT-1:0] path_rst_n,
+    input logic               capture_done,
+    input logic               processing,
+    input logic [        1:0] proc_ant,
+    input logic [        3:0] phase,
+    input logic               abort,
+    input logic               align_start,
+    input logic               align_done,
+    input logic               align_fail,
+    input logic               acc_start,
+    input logic               acc_done,
+    input logic [NUM_ANT-1:0] busy_ant,
+    input logic [NUM_ANT-1:0] eng_idle,
+    input logic [       31:0] mat_cycles,
+    input logic [        3:0] ev_engine
+);
+
+  localparam logic [3:0] IDLE = 4'd0;
+  localparam logic [3:0] ACCUM = 4'd2;
+  localparam logic [3:0] EVAL = 4'd6;
+
+  logic [3:0] path_all;
+
+  assign path_all = 4'(path_rst_n);
+
+  // start
+  start_after_capture :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(processing) |-> $past(capture_done));
+
+  align_starts_the_run :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(processing) |-> align_start);
+
+  align_start_only_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) align_start |-> $rose(processing));
+
+  acc_start_after_alignment :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_start |-> phase == ACCUM && ($past(
+      align_done && !align_fail
+  ) || $past(
+      phase
+  ) == EVAL));
+
+  // phases
+  phase_idle_between_runs :
+  assert property (@(posedge clk) disable iff (!rst_n) (phase == IDLE) == !processing);
+
+  phase_known :
+  assert property (@(posedge clk) disable iff (!rst_n) phase <= 4'd6);
+
+  matrix_event_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_engine[1] |-> $past(acc_done));
+
+  // abort
+  abort_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |=> !abort);
+
+  abort_ends_the_run :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |-> !processing);
+
+  nothing_from_a_path_in_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      processing && !path_all[proc_ant] |=> !processing);
+
+  // antenna status
+  one_busy_antenna :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) $onehot0(busy_ant));
+
+  idle_unless_busy :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) eng_idle == ~busy_ant);
+
+  busy_matches_processing :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) (|busy_ant) == processing);
+
+  cycles_count_up :
+  assert property (@(posedge clk) disable iff (!rst_n) processing && $past(
+      processing
+  ) |-> mat_cycles == $past(
+      mat_cycles
+  ) + 1 || mat_cycles == 32'hffff_ffff);
+
+endmodule
+
+module hdfe_adapt_mem_check (
+    input logic       clk,
+    input logic       hw_rst_n,
+    input logic       processing,
+    input logic [3:0] phase,
+    input logic       mat_we,
+    input logic       s_mat_req_valid,
+    input logic       s_mat_req_ready,
+    input logic       s_mat_req_write,
+    input logic       s_mat_rsp_valid,
+    input logic       s_mat_rsp_err
+);
+
+  localparam logic [3:0] ACCUM = 4'd2;
+  localparam logic [3:0] SOLVE = 4'd3;
+
+  logic accept;
+
+  assign accept = s_mat_req_valid && s_mat_req_ready;
+
+  writes_only_in_write_phases :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) mat_we |-> phase == ACCUM ||
+      phase == SOLVE);
+
+  every_beat_answered :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) accept |-> ##3 s_mat_rsp_valid);
+
+  nothing_unasked :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) s_mat_rsp_valid |-> $past(accept, 3));
+
+  refused_while_processing :
+  assert property (@(posedge clk) disable iff (!hw_rst_n)
+      accept && (processing || s_mat_req_write) |-> ##3 s_mat_rsp_err);
+
+  read_answered :
+  assert property (@(posedge clk) disable iff (!hw_rst_n)
+      accept && !processing && !s_mat_req_write |-> ##3 !s_mat_rsp_err);
+
+endmodule
+
+module hdfe_adapt_cap_check (
+    input logic clk,
+    input logic hw_rst_n,
+    input logic processing,
+    input logic capture_start,
+    input logic s_cap_req_valid,
+    input logic s_cap_req_ready,
+    input logic s_cap_rsp_valid,
+    input logic s_cap_rsp_err
+);
+
+  no_capture_while_processing :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) capture_start |-> !processing);
+
+  bus_refused_while_processing :
+  assert property (@(posedge clk) disable iff (!hw_rst_n)
+      s_cap_req_valid && s_cap_req_ready && processing |-> ##3 s_cap_rsp_valid && s_cap_rsp_err);
+
+endmodule
+
+bind hdfe_adapt_ctrl hdfe_adapt_ctrl_check #(
+    .NUM_ANT(NUM_ANT)
+) u_ctrl_check (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .hw_rst_n    (hw_rst_n),
+    .path_rst_n  (path_rst_n),
+    .capture_done(capture_done),
+    .processing  (processing),
+    .proc_ant    (proc_ant),
+    .phase       (phase),
+    .abort       (abort),
+    .align_start (align_start),
+    .align_done  (align_done),
+    .align_fail  (align_fail),
+    .acc_start   (acc_start),
+    .acc_done    (acc_done),
+    .busy_ant    (busy_ant),
+    .eng_idle    (eng_idle),
+    .mat_cycles  (mat_cycles),
+    .ev_engine   (ev_engine)
+);
+
+bind hdfe_adapt_ctrl_mem hdfe_adapt_mem_check u_mem_check (
+    .clk            (clk),
+    .hw_rst_n       (hw_rst_n),
+    .processing     (processing),
+    .phase          (phase),
+    .mat_we         (mat_we),
+    .s_mat_req_valid(s_mat_req_valid),
+    .s_mat_req_ready(s_mat_req_ready),
+    .s_mat_req_write(s_mat_req_write),
+    .s_mat_rsp_valid(s_mat_rsp_valid),
+    .s_mat_rsp_err  (s_mat_rsp_err)
+);
+
+bind hdfe_obs_capture hdfe_adapt_cap_check u_adapt_cap_check (
+    .clk            (clk),
+    .hw_rst_n       (hw_rst_n),
+    .processing     (processing),
+    .capture_start  (capture_start),
+    .s_cap_req_valid(s_cap_req_valid),
+    .s_cap_req_ready(s_cap_req_ready),
+    .s_cap_rsp_valid(s_cap_rsp_valid),
+    .s_cap_rsp_err  (s_cap_rsp_err)
+);
