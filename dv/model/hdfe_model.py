@@ -393,8 +393,31 @@ def ramp_step(length):
     return MAX_U32 // max(int(length), 1) + 1
 
 
+@dataclass
+class Protection:
+    """Overpower fault of one antenna across a segment between path resets.
+
+    fault is the fault at the start of the segment, which a path reset
+    keeps. clears lists the pairs, counted like the input samples of the
+    segment, from which a software clear of the fault is in effect. Pairs
+    from stop on never reach the output, because the segment ends first.
+    """
+
+    fault: bool = False
+    clears: list = field(default_factory=list)
+    stop: int = None
+
+
+def quantized_gain(gains):
+    return (gains >> 17) + ((gains >> 16) & 1)
+
+
 class TxOutput:
-    def run(self, i_part, q_part, schedule):
+    def __init__(self):
+        self.fires = []
+        self.fault = False
+
+    def run(self, i_part, q_part, schedule, protection=None):
         count = len(i_part)
         pairs = count // 2
         pair_of = np.arange(count) // 2
@@ -404,10 +427,92 @@ class TxOutput:
         t_i = sat16((i_part * w_i - q_part * w_q + 8192) >> 14)
         t_q = sat16((i_part * w_q + q_part * w_i + 8192) >> 14)
 
-        gains = self.gains(schedule, pairs)
-        q_gain = (gains >> 17) + ((gains >> 16) & 1)
-        self.gain = gains
-        return (t_i * q_gain + 16384) >> 15, (t_q * q_gain + 16384) >> 15
+        protection = Protection() if protection is None else protection
+        self.fires = []
+        self.fault = protection.fault
+        armed = np.any(schedule.word(regs.OVP_THRESH)[:pairs] != 0)
+        if not armed and not protection.fault:
+            gains = self.gains(schedule, pairs)
+            q_gain = quantized_gain(gains)
+            self.gain = gains
+            return (t_i * q_gain + 16384) >> 15, (t_q * q_gain + 16384) >> 15
+        return self.protected(t_i, t_q, schedule, pairs, protection)
+
+    def protected(self, t_i, t_q, schedule, pairs, protection):
+        """Ramp, overpower detector and shutdown pair by pair, as the output sees them."""
+        mute_word = (schedule.word(regs.OUT_CTRL)[:pairs] & 1).tolist()
+        ramp_word = (schedule.word(regs.OUT_RAMP)[:pairs] & 0xFFFF).tolist()
+        thresh_word = (schedule.word(regs.OVP_THRESH)[:pairs] & MAX_U32).tolist()
+        ctrl_word = (schedule.word(regs.OVP_CTRL)[:pairs] & 7).tolist()
+        tok = schedule.tok[:pairs].tolist()
+        force = schedule.force[:pairs].tolist()
+        t_i = t_i.tolist()
+        t_q = t_q.tolist()
+        clears = sorted(protection.clears)
+
+        out_i = [0] * (2 * pairs)
+        out_q = [0] * (2 * pairs)
+        gains = [0] * (2 * pairs)
+        prefix = [0]
+        fault = protection.fault
+        shut = fault
+        shut_from = None
+        mute = 1
+        gain = 0
+        step = ramp_step(64)
+        thresh = 0
+        exponent = 0
+        cleared = 0
+        for pair in range(pairs):
+            while cleared < len(clears) and clears[cleared] <= pair:
+                fault = False
+                cleared += 1
+            if shut and not fault and gain == 0:
+                shut = False
+            if tok[pair]:
+                step = ramp_step(ramp_word[pair])
+                if shut:
+                    mute = 1
+                elif force[pair]:
+                    mute = mute | mute_word[pair]
+                else:
+                    mute = mute_word[pair]
+                thresh = thresh_word[pair]
+                exponent = min(ctrl_word[pair], regs.OVP_AVG_MAX)
+            if shut_from == pair:
+                shut = True
+                mute = 1
+                shut_from = None
+
+            fired = None
+            for lane in range(2):
+                sample = 2 * pair + lane
+                if shut:
+                    gain = max(gain - regs.OVP_SHUT_STEP, 0)
+                elif mute:
+                    gain = max(gain - step, 0)
+                else:
+                    gain = min(gain + step, UNITY_GAIN)
+                scale = (gain >> 17) + ((gain >> 16) & 1)
+                value_i = (t_i[sample] * scale + 16384) >> 15
+                value_q = (t_q[sample] * scale + 16384) >> 15
+                out_i[sample] = value_i
+                out_q[sample] = value_q
+                gains[sample] = gain
+                prefix.append(prefix[-1] + value_i * value_i + value_q * value_q)
+                window = prefix[-1] - prefix[max(sample + 1 - (1 << exponent), 0)]
+                if fired is None and thresh and window >= thresh << exponent:
+                    fired = sample
+            if protection.stop is not None and pair >= protection.stop:
+                fired = None
+            if fired is not None and not fault:
+                fault = True
+                self.fires.append(fired)
+                shut_from = pair + regs.OVP_SHUT_DELAY
+
+        self.fault = fault
+        self.gain = np.asarray(gains, dtype=np.int64)
+        return np.asarray(out_i, dtype=np.int64), np.asarray(out_q, dtype=np.int64)
 
     def gains(self, schedule, pairs):
         mute_word = schedule.word(regs.OUT_CTRL)[:pairs] & 1
@@ -512,7 +617,7 @@ class TxPath:
         self.luts[table][0][bank, :] = i_part
         self.luts[table][1][bank, :] = q_part
 
-    def run(self, words, tuser=None, commits=(), group=None, bank=0, strobes=()):
+    def run(self, words, tuser=None, commits=(), group=None, bank=0, strobes=(), protection=None):
         count = len(words)
         group = regs.DEFAULT_GROUP if group is None else group
         tuser = np.zeros(count, dtype=np.int64) if tuser is None else tuser
@@ -534,7 +639,7 @@ class TxPath:
         i_part, q_part = self.actuator.run(i_part, q_part, schedule, self.luts)
         stages["dpd"] = (i_part, q_part)
         u_part = (i_part, q_part)
-        i_part, q_part = self.output.run(i_part, q_part, schedule)
+        i_part, q_part = self.output.run(i_part, q_part, schedule, protection)
         stages["out"] = (i_part, q_part)
 
         counts = {
@@ -542,8 +647,73 @@ class TxPath:
             "cfr2_miss": self.cfr[1].misses,
             "clip": self.clip.count,
             "dpd_sat": self.actuator.saturated,
+            "ovp_fires": len(self.output.fires),
         }
         return PathResult(i_part, q_part, x_part, u_part, counts, stages, sideband)
+
+
+# power meter
+
+def sample_power(i_part, q_part):
+    i_part = np.asarray(i_part, dtype=np.int64)
+    q_part = np.asarray(q_part, dtype=np.int64)
+    return i_part * i_part + q_part * q_part
+
+
+def beat_parts(beats):
+    """I and Q of every DAC sample of a list of 64-bit beats, earlier sample first."""
+    beats = np.asarray([int(beat) for beat in beats], dtype=np.uint64)
+    words = np.empty(2 * len(beats), dtype=np.int64)
+    words[0::2] = (beats & np.uint64(MAX_U32)).astype(np.int64)
+    words[1::2] = (beats >> np.uint64(32)).astype(np.int64)
+    return split_words(words)
+
+
+@dataclass
+class MeterWindow:
+    start: int
+    length: int
+    power_sum: int
+    peak: int
+    counts: list
+
+
+def window_length(value):
+    value = int(value) & MAX_U32
+    return max(value, 2)
+
+
+def meter_windows(power, lengths, thresholds):
+    """Every complete meter window of a stream of sample powers from a path reset.
+
+    lengths lists (first sample, METER_LEN) in order: a window takes the
+    length in force at its first sample. thresholds lists (first sample,
+    eight CCDF_THRESH values) in order, each value in force for the
+    samples from its first sample on.
+    """
+    power = np.asarray(power, dtype=np.int64)
+    count = len(power)
+    limits = np.zeros((count, regs.CCDF_BINS), dtype=np.int64)
+    for first, values in thresholds:
+        limits[max(first, 0):, :] = np.asarray(values, dtype=np.int64) & MAX_U32
+    above = power[:, None] >= limits
+
+    windows = []
+    start = 0
+    while True:
+        length = window_length([value for first, value in lengths if first <= start][-1])
+        if start + length > count:
+            return windows
+        span = slice(start, start + length)
+        counts = [min(int(value), MAX_U32) for value in above[span].sum(axis=0)]
+        windows.append(MeterWindow(start, length, int(power[span].sum()), int(power[span].max()), counts))
+        start += length
+
+
+def snapshot_words(window):
+    """The register values of a snapshot, in the order of regs.snapshot_regs."""
+    return [window.length & MAX_U32, window.power_sum & MAX_U32, window.power_sum >> 32, window.peak] + list(
+        window.counts)
 
 
 def predistorter_words(num_lut, seed=1, strength=0.15):

@@ -1,5 +1,5 @@
 GROUP_WORDS = 16
-GROUP_MAPPED = 12
+GROUP_MAPPED = 14
 
 CFR1_THRESH = 0
 CFR1_CTRL = 1
@@ -13,6 +13,8 @@ DPD_DELAY2 = 8
 TRIM = 9
 OUT_CTRL = 10
 OUT_RAMP = 11
+OVP_THRESH = 12
+OVP_CTRL = 13
 
 DEFAULT_GROUP = [
     0x0000_7FFF,
@@ -27,6 +29,8 @@ DEFAULT_GROUP = [
     0x0000_4000,
     0x0000_0001,
     0x0000_0040,
+    0x0000_0000,
+    0x0000_0000,
 ] + [0] * (GROUP_WORDS - GROUP_MAPPED)
 
 BUILDS = {
@@ -37,7 +41,14 @@ BUILDS = {
 # global registers
 REG_SOFT_RESET = 0x0008
 REG_IRQ_STATUS = 0x0020
+REG_IRQ_ENABLE = 0x0024
+REG_IRQ_PENDING = 0x0028
 IRQ_REJECT_LSB = 0
+IRQ_LANDED_LSB = 12
+IRQ_OVP_LSB = 16
+IRQ_METER_LSB = 20
+IRQ_CAP_DONE = 24
+IRQ_CAP_DISCARD = 25
 
 # per-antenna registers
 ANT_BASE = 0x1000
@@ -53,6 +64,24 @@ ANT_CFR1_MISS = 0x128
 ANT_CFR2_MISS = 0x12C
 ANT_CLIP_COUNT = 0x130
 ANT_DPD_SAT = 0x134
+ANT_OVP_STATUS = 0x140
+ANT_METER_STATUS = 0x144
+ANT_METER_LEN = 0x148
+ANT_METER_WINDOW = 0x14C
+ANT_POWER_SUM_LO = 0x150
+ANT_POWER_SUM_HI = 0x154
+ANT_POWER_PEAK = 0x158
+ANT_CCDF_THRESH = 0x200
+ANT_CCDF_COUNT = 0x220
+CCDF_BINS = 8
+METER_LEN_DEFAULT = 0x0001_0000
+
+OVP_FAULT_BIT = 0
+METER_READY_BIT = 0
+METER_OVERRUN_BIT = 1
+OVP_AVG_MAX = 6
+OVP_SHUT_DELAY = 10
+OVP_SHUT_STEP = 1 << 27
 
 MODE_TAG = 0
 MODE_SYMBOL = 1
@@ -150,6 +179,8 @@ FIELD_WORDS = {
     "trim": TRIM,
     "out_ctrl": OUT_CTRL,
     "out_ramp": OUT_RAMP,
+    "ovp_thresh": OVP_THRESH,
+    "ovp_ctrl": OVP_CTRL,
 }
 
 
@@ -158,3 +189,18 @@ def make_group(**fields):
     for name, value in fields.items():
         group[FIELD_WORDS[name]] = value & 0xFFFFFFFF
     return group
+
+
+def ccdf_thresh_reg(antenna, index):
+    return ant_reg(antenna, ANT_CCDF_THRESH + 4 * index)
+
+
+def ccdf_count_reg(antenna, index):
+    return ant_reg(antenna, ANT_CCDF_COUNT + 4 * index)
+
+
+def snapshot_regs(antenna):
+    """Snapshot registers of one antenna in the order a snapshot is read."""
+    offsets = [ANT_METER_WINDOW, ANT_POWER_SUM_LO, ANT_POWER_SUM_HI, ANT_POWER_PEAK]
+    return [ant_reg(antenna, offset) for offset in offsets] + [ccdf_count_reg(antenna, index)
+                                                               for index in range(CCDF_BINS)]

@@ -142,6 +142,19 @@ task automatic script_op(input string op, input string words[$], input longint a
     "time_hold": u_timing.hold(arg[0]);
     "slot": u_timing.set_slot(arg[0], arg[1]);
     "reset_pulse": reset_pulse(int'(arg[0]));
+    "apb_log": begin
+      if (count < 1) fail($sformatf("script line %0d: apb_log ADDR", line_number));
+      else script_apb_log(16'(arg[0]));
+    end
+    "slot_sync": begin
+      if (count < 4)
+        fail($sformatf("script line %0d: slot_sync ANT PERIOD LEAD INDEX", line_number));
+      else script_slot_sync(int'(arg[0]), arg[1], arg[2], arg[3]);
+    end
+    "tag_rel": begin
+      if (count < 2) fail($sformatf("script line %0d: tag_rel ANT LEAD", line_number));
+      else script_tag_rel(int'(arg[0]), arg[1]);
+    end
     "mark": begin
       string text;
       text = "";
@@ -150,7 +163,8 @@ task automatic script_op(input string op, input string words[$], input longint a
     end
     default: fail($sformatf("script line %0d: unknown operation %s", line_number, op));
   endcase
-  if (op inside {"stream", "step", "gap", "bp", "wait_acc", "wait_dac"} && arg[0] >= NUM_ANT)
+  if (op inside {"stream", "step", "gap", "bp", "wait_acc", "wait_dac", "slot_sync", "tag_rel"} &&
+      arg[0] >= NUM_ANT)
     fail($sformatf("script line %0d: antenna %0d beyond NUM_ANT", line_number, arg[0]));
 endtask
 
@@ -217,4 +231,32 @@ task automatic script_axi_read1(input logic [23:0] addr, input string expected,
                                 input logic [1:0] expect_resp);
   u_axi.read1(addr, parse_wide(expected), expect_resp);
   log_event("axi_r", $sformatf("0x%06h 1", addr));
+endtask
+
+// the value goes to the event log, logged in the cycle the read completes
+task automatic script_apb_log(input logic [15:0] addr);
+  logic [31:0] data;
+  bit err;
+  apb_read(addr, data, err);
+  log_event("apb_r", $sformatf("0x%04h 0x%08h %0d", addr, data, err));
+endtask
+
+// a strobe lead cycles ahead of the cycle that accepts sample index, for a
+// source that runs at full rate from now on
+task automatic script_slot_sync(input int ant, input longint period, input longint lead,
+                                input longint index);
+  longint first;
+  @(posedge clk);
+  first = longint'(accepted_time[ant]) + index - (accepted[ant] - 1) - lead;
+  u_timing.set_slot(period, ((first % period) + period) % period);
+  log_event("slot", $sformatf("%0d %0d", period, ((first % period) + period) % period));
+endtask
+
+// tag of the antenna lead cycles after the current time count
+task automatic script_tag_rel(input int ant, input longint lead);
+  logic [63:0] tag;
+  tag = time_count + 64'(lead);
+  log_event("tag", $sformatf("%0d %016h", ant, tag));
+  apb_write(ant_reg(ant, `HDFE_ANT_TAG_LO), tag[31:0]);
+  apb_write(ant_reg(ant, `HDFE_ANT_TAG_HI), tag[63:32]);
 endtask

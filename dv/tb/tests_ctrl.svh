@@ -854,7 +854,8 @@ task automatic ctrl_test_axi_decode();
     ctrl_lut_addr(ant, 1, NUM_LUT),
     ctrl_lut_addr(ant, 1, 15, 60),
     24'h2f_fff0,
-    24'h30_0000,
+    `HDFE_WIN_COEF_BASE + 24'h00_0200,
+    24'h3f_fff0,
     24'h80_0000,
     24'hff_fff0
   };
@@ -867,6 +868,10 @@ task automatic ctrl_test_axi_decode();
     u_axi.read(holes[i], 1, RESP_DECERR, data);
     u_axi.write1(holes[i], ctrl_random_beat(), 16'hffff, RESP_DECERR);
   end
+
+  // the engine memories are read only
+  u_axi.write1(`HDFE_WIN_MAT_BASE, ctrl_random_beat(), 16'hffff, RESP_SLVERR);
+  u_axi.write1(`HDFE_WIN_COEF_BASE, ctrl_random_beat(), 16'hffff, RESP_SLVERR);
 
   // what is mapped answers OKAY
   beat = ctrl_random_beat();

@@ -36,7 +36,7 @@ def test_script_bursts(sim, tmp_path):
         f"axi_w1 0x{lut_addr(ant, 1, 0):06x} 0x{beats[5]:032x} 0x007f SLVERR",
         f"axi_w1 0x{lut_addr(ant, 1, 0):06x} 0x{beats[5]:032x} 0x0101 SLVERR",
         f"axi_r1 0x{lut_addr(ant, 1, 0):06x} 0x{beats[0]:032x} OKAY",
-        f"axi_r1 0x{0x300000:06x} 0 DECERR",
+        f"axi_r1 0x{0x302200:06x} 0 DECERR",
     ]
     result = sim.run(script=script, dac=False)
     assert result.passed, result.summary()

@@ -25,6 +25,12 @@ EPOCH = 0x110
 ADAPT_CTRL = 0x114
 OBS_ANT_CTRL = 0x118
 COUNTERS = [0x120, 0x124, 0x128, 0x12C, 0x130, 0x134]
+OVP_STATUS = 0x140
+METER_STATUS = 0x144
+METER_LEN = 0x148
+METER_LEN_DEFAULT = 0x0001_0000
+SNAPSHOT = [0x14C, 0x150, 0x154, 0x158] + [0x220 + 4 * index for index in range(8)]
+CCDF_THRESH = [0x200 + 4 * index for index in range(8)]
 
 # name, default, bits that hold a field
 GROUP = [
@@ -40,13 +46,15 @@ GROUP = [
     ("TRIM", 0x0000_4000, 0xFFFF_FFFF),
     ("OUT_CTRL", 0x0000_0001, 0x0000_0001),
     ("OUT_RAMP", 0x0000_0040, 0x0000_FFFF),
+    ("OVP_THRESH", 0x0000_0000, 0xFFFF_FFFF),
+    ("OVP_CTRL", 0x0000_0000, 0x0000_0007),
 ]
 DPD_DELAY2 = 8
 
 GLOBAL_HOLES = [0x0014, 0x0018, 0x001C, 0x002C, 0x0030, 0x0100, 0x03FC, 0x0430, 0x04FC,
                 0x05A0, 0x07FC, 0x0800, 0x0A00, 0x0FFC]
-ANT_HOLES = [0x030, 0x03C, 0x040, 0x07C, 0x0B0, 0x0BC, 0x0C0, 0x0FC, 0x11C, 0x138, 0x13C,
-             0x140, 0x17C, 0x180, 0x1BC, 0x1C0, 0x1FC, 0x200, 0x3FC]
+ANT_HOLES = [0x038, 0x03C, 0x040, 0x07C, 0x0B8, 0x0BC, 0x0C0, 0x0FC, 0x11C, 0x138, 0x13C,
+             0x15C, 0x17C, 0x180, 0x1BC, 0x1C0, 0x1FC, 0x240, 0x3FC]
 FAR_HOLES = [0x2000, 0x3000, 0x8000, 0xFFFC]
 
 
@@ -103,8 +111,9 @@ def check_defaults(script, params):
         script.r(ant_reg(ant, COMMIT_STATUS), 0)
         script.r(ant_reg(ant, EPOCH), 0)
         script.r(ant_reg(ant, ADAPT_CTRL), 0, 0x1)
-        for offset in COUNTERS:
+        for offset in COUNTERS + SNAPSHOT + CCDF_THRESH + [OVP_STATUS, METER_STATUS]:
             script.r(ant_reg(ant, offset), 0)
+        script.r(ant_reg(ant, METER_LEN), METER_LEN_DEFAULT)
 
 
 def test_reset_values(sim):
@@ -120,6 +129,9 @@ def test_reset_values(sim):
         script.w(ant_reg(ant, TAG_LO), 0x1234_5678)
         script.w(ant_reg(ant, COMMIT_CTRL), 0x102)
         script.w(ant_reg(ant, ADAPT_CTRL), 1)
+        script.w(ant_reg(ant, METER_LEN), 0x1234)
+        for offset in CCDF_THRESH:
+            script.w(ant_reg(ant, offset), 0xFFFF_FFFF)
     script.w(REG_IRQ_ENABLE, 0xFFFF_FFFF)
     script.w(REG_SOFT_RESET, 0x1)
     script.r(REG_TIME_LO, 0, 0)
@@ -148,8 +160,11 @@ def test_access_rules(sim):
             value = group_default(params, word)
             script.w(ant_reg(ant, ACTIVE + 4 * word), ~value, err=1)
             script.r(ant_reg(ant, ACTIVE + 4 * word), value)
-        for offset in [COMMIT_STATUS, EPOCH] + COUNTERS:
+        for offset in [COMMIT_STATUS, EPOCH] + COUNTERS + SNAPSHOT:
             script.w(ant_reg(ant, offset), 0xFFFF_FFFF, err=1)
+            script.r(ant_reg(ant, offset), 0)
+        for offset in (OVP_STATUS, METER_STATUS):
+            script.w(ant_reg(ant, offset), 0xFFFF_FFFF)
             script.r(ant_reg(ant, offset), 0)
 
     # read and write registers
@@ -175,6 +190,13 @@ def test_access_rules(sim):
         script.r(ant_reg(ant, ADAPT_CTRL), 1, 1)
         script.w(ant_reg(ant, ADAPT_CTRL), 0)
         script.r(ant_reg(ant, ADAPT_CTRL), 0, 1)
+        for offset in [METER_LEN] + CCDF_THRESH:
+            pattern = 0x9E37_79B9 ^ (ant << 8) ^ offset
+            script.w(ant_reg(ant, offset), pattern)
+            script.r(ant_reg(ant, offset), pattern)
+        script.w(ant_reg(ant, METER_LEN), METER_LEN_DEFAULT)
+        for offset in CCDF_THRESH:
+            script.w(ant_reg(ant, offset), 0)
     for addr, pattern, mask in [(REG_OBS_SETTLE, 0x0000_1234, 0x0000_FFFF),
                                 (REG_TDD_CTRL, 0x0000_0015, 0x0000_003F),
                                 (REG_TDD_T0_LO, 0x89AB_CDEF, 0xFFFF_FFFF),
