@@ -515,6 +515,8 @@ module hdfe_tb
   `include "tests_ctrl.svh"
   `include "tests_path.svh"
   `include "tests_obs.svh"
+  `include "tests_eng.svh"
+  `include "tests_loop.svh"
 
   initial begin
     string script;
@@ -528,6 +530,8 @@ module hdfe_tb
       ctrl_dispatch(test, found);
       if (!found) path_dispatch(test, found);
       if (!found) obs_dispatch(test, found);
+      if (!found) eng_dispatch(test, found);
+      if (!found) loop_dispatch(test, found);
       if (!found) fail($sformatf("no test named %s", test));
     end else begin
       fail("neither +SCRIPT nor +TEST given");
