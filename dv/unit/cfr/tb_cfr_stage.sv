@@ -15,6 +15,8 @@ module tb_cfr_stage;
   localparam KIND_BUS = 3;
   localparam KIND_QUIET = 4;
   localparam KIND_RESET = 5;
+  localparam STUCK_LIMIT = 20000;
+  localparam CYCLE_LIMIT = 2000000;
 
   logic                        clk = 1'b0;
   logic                        rst_n = 1'b0;
@@ -141,6 +143,8 @@ module tb_cfr_stage;
   int                        reset_wait = 0;
   int                        reset_cycles = 0;
   int                        idle_cycles = 0;
+  int                        stuck_cycles = 0;
+  int                        cycles = 0;
   logic   [            31:0] next_thresh;
   logic   [            31:0] next_ctrl;
   bit                        commit_armed = 1'b0;
@@ -303,6 +307,21 @@ module tb_cfr_stage;
         $fdisplay(fd_out, "R %0d %032h", rsp_err, rsp_rdata);
         outstanding--;
         if (outstanding < 0) fail("response without a request");
+      end
+
+      // watchdog
+      cycles++;
+      if (will_take || will_accept || will_bus || rsp_valid || reset_cycles > 0) begin
+        stuck_cycles = 0;
+      end else begin
+        stuck_cycles++;
+      end
+      if (stuck_cycles > STUCK_LIMIT || cycles > CYCLE_LIMIT) begin
+        errors++;
+        $display("ERROR %0t: watchdog after %0d cycles, %0d samples accepted, %0d taken", $time,
+                 cycles, accepted, taken);
+        $display("TB FAIL %0d errors", errors);
+        $finish;
       end
 
       // path reset once the ingress has drained

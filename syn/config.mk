@@ -1,0 +1,53 @@
+# OpenROAD flow configuration, large build on ASAP7
+
+HDFE_ROOT ?= $(abspath $(dir $(DESIGN_CONFIG))..)
+
+# design, hdfe_top or one unit
+HDFE_UNIT ?= hdfe_top
+
+# large-build sizes, each passed to the units that take it
+HDFE_SIZES := NUM_ANT=4 NUM_LUT=12 NUM_COEF=40 NUM_LANES=64
+HDFE_UNIT_SIZES := $(foreach size,$(HDFE_SIZES),$(if $(shell grep -lE \
+  'parameter +(integer +)?$(word 1,$(subst =, ,$(size)))\b' $(HDFE_ROOT)/rtl/$(HDFE_UNIT).v),$(subst =, ,$(size))))
+
+# parameters set by the instance in hdfe_top
+HDFE_PARAMS_hdfe_axi_window := ID_W 4 MAT_TARGET 1
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = $(HDFE_UNIT)
+export DESIGN_NICKNAME  = $(HDFE_UNIT)
+
+export VERILOG_FILES        = $(addprefix $(HDFE_ROOT)/,$(shell grep -v '^+' $(HDFE_ROOT)/rtl/hdfe.f))
+export VERILOG_INCLUDE_DIRS = $(HDFE_ROOT)/rtl/include
+export VERILOG_TOP_PARAMS   = $(HDFE_UNIT_SIZES) $(HDFE_PARAMS_$(HDFE_UNIT))
+export SDC_FILE             = $(HDFE_ROOT)/syn/hdfe.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# A unit is flattened before mapping, so ABC runs once per unit instead of
+# once per uniquified module.
+export SYNTH_HIERARCHICAL = $(if $(filter hdfe_top,$(HDFE_UNIT)),1,0)
+
+# The clip's square-root table is a 512 x 29 case statement, which Yosys
+# counts as a memory before mapping it to logic. The RAM wrappers keep every
+# writable array at 4,096 bits or less, and syn/synth_report.py checks that
+# only constant tables pass this limit.
+export SYNTH_MEMORY_MAX_BITS = 16384
+
+# macros instantiated by the RAM wrappers
+HDFE_MACROS := $(sort $(shell grep -ho 'fake\(ram7\|regfile\)_[0-9]*x[0-9]*' $(HDFE_ROOT)/rtl/hdfe_ram_sp.v $(HDFE_ROOT)/rtl/hdfe_ram_1r1w.v))
+
+export ADDITIONAL_LEFS = $(foreach macro,$(HDFE_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(HDFE_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.5
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*

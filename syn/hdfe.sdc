@@ -1,0 +1,37 @@
+# 368.64 MHz sample clock, times in picoseconds
+# The flow hands ABC the period it finds in a line "set clk_period", so the
+# variable keeps that name.
+set clk_period 2712
+
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# bus ports
+# The APB and AXI ports face an interconnect with decode and arbitration
+# between its registers and these pins, so they get 40% of the period.
+set bus_delay [expr {0.4 * $clk_period}]
+
+set_input_delay $bus_delay -clock clk [all_inputs -no_clocks]
+set_output_delay $bus_delay -clock clk [all_outputs]
+
+# stream and timing ports
+# The sample streams, the reset, the time count and the slot strobe are
+# registered in the neighbouring blocks, so 20% of the period covers their
+# clock-to-output delay and the route.
+# A unit synthesized on its own has only some of these names, so the
+# lists are matched quietly.
+set stream_delay [expr {0.2 * $clk_period}]
+
+set_input_delay $stream_delay -clock clk [get_ports -quiet {
+  rst_n
+  s_axis_tx_tdata* s_axis_tx_tuser* s_axis_tx_tvalid*
+  m_axis_dac_tready*
+  s_axis_obs_tdata* s_axis_obs_tvalid
+  time_count* slot_strobe
+}]
+set_output_delay $stream_delay -clock clk [get_ports -quiet {
+  s_axis_tx_tready*
+  m_axis_dac_tdata* m_axis_dac_tvalid*
+  s_axis_obs_tready
+  obs_ant_sel* obs_settle
+  irq
+}]
