@@ -24,14 +24,14 @@ module hdfe_tb_rfloop #(
   localparam real FULL_SCALE = 32768.0;
   localparam real PI = 3.141592653589793;
 
-  // pa coefficients, [order][lag]
-  real main_re[ORDERS][LAGS];
-  real main_im[ORDERS][LAGS];
-  real lagging_re[ORDERS][LAGS];
-  real lagging_im[ORDERS][LAGS];
-  real leading_re[ORDERS][LAGS];
-  real leading_im[ORDERS][LAGS];
-  real pa_noise;
+  // pa coefficients per antenna, [antenna][order][lag]
+  real main_re[NUM_ANT][ORDERS][LAGS];
+  real main_im[NUM_ANT][ORDERS][LAGS];
+  real lagging_re[NUM_ANT][ORDERS][LAGS];
+  real lagging_im[NUM_ANT][ORDERS][LAGS];
+  real leading_re[NUM_ANT][ORDERS][LAGS];
+  real leading_im[NUM_ANT][ORDERS][LAGS];
+  real pa_noise[NUM_ANT];
 
   // receiver
   int rx_delay;
@@ -120,29 +120,29 @@ module hdfe_tb_rfloop #(
     for (int order = 0; order < ORDERS; order++) begin
       for (int lag = 0; lag < LAGS; lag++) begin
         term = power(envelope[lag], order);
-        re += main_re[order][lag] * hist_re[ant][lag] * term -
-            main_im[order][lag] * hist_im[ant][lag] * term;
-        im += main_re[order][lag] * hist_im[ant][lag] * term +
-            main_im[order][lag] * hist_re[ant][lag] * term;
+        re += main_re[ant][order][lag] * hist_re[ant][lag] * term -
+            main_im[ant][order][lag] * hist_im[ant][lag] * term;
+        im += main_re[ant][order][lag] * hist_im[ant][lag] * term +
+            main_im[ant][order][lag] * hist_re[ant][lag] * term;
         if (order == 0) continue;
         if (lag < LAGS - 1) begin
           term = power(envelope[lag+1], order);
-          re += lagging_re[order][lag] * hist_re[ant][lag] * term -
-              lagging_im[order][lag] * hist_im[ant][lag] * term;
-          im += lagging_re[order][lag] * hist_im[ant][lag] * term +
-              lagging_im[order][lag] * hist_re[ant][lag] * term;
+          re += lagging_re[ant][order][lag] * hist_re[ant][lag] * term -
+              lagging_im[ant][order][lag] * hist_im[ant][lag] * term;
+          im += lagging_re[ant][order][lag] * hist_im[ant][lag] * term +
+              lagging_im[ant][order][lag] * hist_re[ant][lag] * term;
         end
         if (lag > 0) begin
           term = power(envelope[lag-1], order);
-          re += leading_re[order][lag] * hist_re[ant][lag] * term -
-              leading_im[order][lag] * hist_im[ant][lag] * term;
-          im += leading_re[order][lag] * hist_im[ant][lag] * term +
-              leading_im[order][lag] * hist_re[ant][lag] * term;
+          re += leading_re[ant][order][lag] * hist_re[ant][lag] * term -
+              leading_im[ant][order][lag] * hist_im[ant][lag] * term;
+          im += leading_re[ant][order][lag] * hist_im[ant][lag] * term +
+              leading_im[ant][order][lag] * hist_re[ant][lag] * term;
         end
       end
     end
-    if (pa_noise > 0.0) begin
-      gaussian(ant, index, pa_noise, noise_re, noise_im);
+    if (pa_noise[ant] > 0.0) begin
+      gaussian(ant, index, pa_noise[ant], noise_re, noise_im);
       re += noise_re;
       im += noise_im;
     end
@@ -178,7 +178,9 @@ module hdfe_tb_rfloop #(
     word = {quantize(out_im), quantize(out_re)};
   endtask
 
-  task automatic read_params(input string path);
+  // the PA lines of a file apply to antennas first to last
+  task automatic read_params(input string path, input int first = 0, input int last = NUM_ANT - 1,
+                             input bit pa_only = 1'b0);
     int fd;
     string line;
     string key;
@@ -194,6 +196,8 @@ module hdfe_tb_rfloop #(
       line = "";
       if ($fgets(line, fd) == 0) break;
       if ($sscanf(line, "%s", key) != 1) continue;
+      if (pa_only && !(key inside {"main", "lagging", "leading", "pa_noise"}))
+        $fatal(1, "rfloop: %s holds '%s', only PA lines are taken", path, key);
       case (key)
         "seed": void'($sscanf(line, "%s %d", key, seed));
         "main", "lagging", "leading": begin
@@ -201,18 +205,22 @@ module hdfe_tb_rfloop #(
                   line, "%s %d %d %f %f", key, order, lag, re, im
               ) != 5 || order >= ORDERS || lag >= LAGS)
             $fatal(1, "rfloop: bad line '%s'", line);
+          for (int a = first; a <= last; a++)
           if (key == "main") begin
-            main_re[order][lag] = re;
-            main_im[order][lag] = im;
+            main_re[a][order][lag] = re;
+            main_im[a][order][lag] = im;
           end else if (key == "lagging") begin
-            lagging_re[order][lag] = re;
-            lagging_im[order][lag] = im;
+            lagging_re[a][order][lag] = re;
+            lagging_im[a][order][lag] = im;
           end else begin
-            leading_re[order][lag] = re;
-            leading_im[order][lag] = im;
+            leading_re[a][order][lag] = re;
+            leading_im[a][order][lag] = im;
           end
         end
-        "pa_noise": void'($sscanf(line, "%s %f", key, pa_noise));
+        "pa_noise": begin
+          void'($sscanf(line, "%s %f", key, re));
+          for (int a = first; a <= last; a++) pa_noise[a] = re;
+        end
         "rx_delay": void'($sscanf(line, "%s %d", key, rx_delay));
         "rx_tap": begin
           if ($sscanf(line, "%s %d %f", key, order, re) != 3 || order > 3)
@@ -234,16 +242,30 @@ module hdfe_tb_rfloop #(
     gap_left = cycles;
   endtask
 
-  initial begin
-    string name;
+  // replaces the PA of one antenna, from the next sample on
+  task automatic load_pa(input int ant, input string path);
     for (int order = 0; order < ORDERS; order++)
     for (int lag = 0; lag < LAGS; lag++) begin
-      main_re[order][lag] = 0.0;
-      main_im[order][lag] = 0.0;
-      lagging_re[order][lag] = 0.0;
-      lagging_im[order][lag] = 0.0;
-      leading_re[order][lag] = 0.0;
-      leading_im[order][lag] = 0.0;
+      main_re[ant][order][lag] = 0.0;
+      main_im[ant][order][lag] = 0.0;
+      lagging_re[ant][order][lag] = 0.0;
+      lagging_im[ant][order][lag] = 0.0;
+      leading_re[ant][order][lag] = 0.0;
+      leading_im[ant][order][lag] = 0.0;
+    end
+    pa_noise[ant] = 0.0;
+    read_params(path, ant, ant, 1'b1);
+  endtask
+
+  initial begin
+    string name;
+    foreach (main_re[a, order, lag]) begin
+      main_re[a][order][lag] = 0.0;
+      main_im[a][order][lag] = 0.0;
+      lagging_re[a][order][lag] = 0.0;
+      lagging_im[a][order][lag] = 0.0;
+      leading_re[a][order][lag] = 0.0;
+      leading_im[a][order][lag] = 0.0;
     end
     foreach (hist_re[a, lag]) begin
       hist_re[a][lag] = 0.0;
@@ -254,7 +276,7 @@ module hdfe_tb_rfloop #(
       line_im[i] = 0.0;
     end
     foreach (rx_tap[i]) rx_tap[i] = 0.0;
-    pa_noise = 0.0;
+    foreach (pa_noise[a]) pa_noise[a] = 0.0;
     rx_noise = 0.0;
     rx_delay = 0;
     rx_gain_re = 1.0;
@@ -269,6 +291,9 @@ module hdfe_tb_rfloop #(
     enable = $value$plusargs("RFLOOP=%s", name);
     if (enable) begin
       read_params(name);
+      // +RFLOOP_PA<a> gives antenna a a PA of its own
+      for (int a = 0; a < NUM_ANT; a++)
+      if ($value$plusargs($sformatf("RFLOOP_PA%0d=%%s", a), name)) load_pa(a, name);
       rot_re = rx_gain_re * $cos(rx_phase) - rx_gain_im * $sin(rx_phase);
       rot_im = rx_gain_re * $sin(rx_phase) + rx_gain_im * $cos(rx_phase);
       if ($value$plusargs("RFLOG=%s", name)) begin

@@ -1,0 +1,263 @@
+import argparse
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+import hdfe_model as hm  # noqa: E402
+import hdfe_model_adapt as adapt  # noqa: E402
+import ofdm  # noqa: E402
+import pa_model  # noqa: E402
+
+FP32_ONE_OVER = {40: np.float32(1.0) / np.float32(40), 24: np.float32(1.0) / np.float32(24)}
+
+# relative error bound of a solve against lstsq, per unit of kappa
+SOLVE_ERROR_PER_KAPPA = 1.0e-6
+
+
+# PA parameter sets
+
+
+def pa_second(scale=1.36, noise_rms=None):
+    """A second GMP with its own order profile, memory and AM/PM, for antenna 1 of the small build."""
+    order_gain = [1.0, 0.03 - 0.04j, -0.48 - 0.22j, 0.06 + 0.05j, 0.26 + 0.16j, -0.03 - 0.01j, -0.05 - 0.03j]
+    memory = [1.0, 0.22 * np.exp(-1.1j), 0.05 * np.exp(-0.4j), 0.03 * np.exp(-2.9j)]
+    params = pa_model.PaParams()
+    params.main[0, :] = [1.0, 0.05 * np.exp(-0.3j), -0.02 * np.exp(0.9j), 0.004]
+    for order in range(1, pa_model.ORDERS):
+        weight = scale**order
+        for lag in range(pa_model.LAGS):
+            params.main[order, lag] = weight * order_gain[order] * memory[lag]
+        for lag in pa_model.LAGGING:
+            params.lagging[order, lag] = 0.10 * weight * order_gain[order] * memory[lag] * np.exp(-0.6j)
+        for lag in pa_model.LEADING:
+            params.leading[order, lag] = 0.06 * weight * order_gain[order] * memory[lag - 1] * np.exp(1.2j)
+    if noise_rms is None:
+        pa_out = pa_model.pa_run(params, pa_model.dac_signal(2))
+        noise_rms = float(np.sqrt(np.mean(np.abs(pa_out) ** 2) * 10.0 ** (pa_model.NOISE_DB / 10.0)))
+    params.noise_rms = noise_rms
+    return params
+
+
+def pa_wrong():
+    """A PA far from the default one, switched in to spoil one update."""
+    return pa_second(scale=2.2)
+
+
+def pa_set(name):
+    if name == "default":
+        return pa_model.default_loop().pa
+    if name == "second":
+        return pa_second()
+    if name == "wrong":
+        return pa_wrong()
+    raise ValueError(f"unknown PA {name}")
+
+
+def write_pa(path, pa, seed=1):
+    """PA lines only, in the format of the RF loop parameter file."""
+    rx = pa_model.RxParams()
+    pa_model.LoopParams(pa, rx, seed).write(path)
+    keep = [line for line in pathlib.Path(path).read_text().splitlines()
+            if line.split()[0] in ("main", "lagging", "leading", "pa_noise")]
+    pathlib.Path(path).write_text("\n".join(keep) + "\n")
+    return path
+
+
+# stimulus
+
+
+def carrier(count, seed=ofdm.DEFAULT_SEED, rms=adapt.STIM_RMS):
+    """Channel-filtered 256-QAM carrier of count samples as words."""
+    symbols = count // (ofdm.FFT_SIZE + ofdm.CP_NORMAL) + 2
+    words, _ = adapt.stimulus(symbols, seed=seed, rms=rms)
+    return np.asarray(words[:count])
+
+
+def tone(count, frequency=7.2e6, amplitude=adapt.STIM_RMS):
+    """Constant-envelope complex tone of the carrier's rms."""
+    phase = 2.0 * np.pi * frequency / ofdm.SAMPLE_RATE * np.arange(count)
+    return ofdm.complex_to_words(amplitude * np.exp(1j * phase))
+
+
+# solves against numpy.linalg.lstsq
+
+
+def fp32(bits):
+    return float(np.array([bits], dtype=np.uint32).view(np.float32)[0])
+
+
+def entries_complex(pairs):
+    """Matrix or coefficient entries (real bits, imaginary bits) as complex."""
+    return np.array([fp32(real) + 1j * fp32(imag) for real, imag in pairs])
+
+
+def load_of(gram, delta_bits):
+    """mu in float64 from the FP32 matrix image, as the solver forms it."""
+    count = gram.shape[0]
+    trace = float(np.sum(np.real(np.diag(gram))))
+    return trace * float(FP32_ONE_OVER[count]) * fp32(delta_bits)
+
+
+def reference_solve(phi, goal, mu):
+    """lstsq of the basis stacked over sqrt(mu) I against u stacked over zeros."""
+    count = phi.shape[1]
+    stacked = np.vstack([phi, np.sqrt(mu) * np.eye(count)])
+    rhs = np.concatenate([goal, np.zeros(count, complex)])
+    return np.linalg.lstsq(stacked, rhs, rcond=None)[0]
+
+
+def kappa(gram, mu):
+    scale = 1.0 / np.sqrt(np.real(np.diag(gram)))
+    loaded = (gram + mu * np.eye(gram.shape[0])) * np.outer(scale, scale)
+    return float(np.linalg.cond(loaded))
+
+
+def scaled_pivots(gram):
+    """Pivots of the Jacobi-scaled Cholesky factor, the condition check's figures."""
+    scale = 1.0 / np.sqrt(np.real(np.diag(gram)))
+    scaled = gram * np.outer(scale, scale)
+    count = gram.shape[0]
+    work = scaled.copy()
+    pivots = np.zeros(count)
+    for index in range(count):
+        pivot = np.real(work[index, index])
+        pivots[index] = pivot
+        if pivot <= 0:
+            pivots[index:] = 0.0
+            break
+        row = work[index, index:] / np.sqrt(pivot)
+        work[index:, index:] -= np.outer(np.conj(row), row)
+    return pivots
+
+
+# bit-exact LUT builder
+
+
+F32 = np.float32
+SMALLEST_NORMAL = 2.0**-126
+
+
+def _flush(value):
+    """One FP32 result with the units' rules: subnormals to signed zero, every NaN the same."""
+    value = F32(value)
+    if np.isnan(value):
+        return F32(np.nan)
+    if value != 0 and abs(float(value)) < SMALLEST_NORMAL:
+        return F32(np.copysign(0.0, value))
+    return value
+
+
+def f_add(a, b):
+    with np.errstate(over="ignore", invalid="ignore"):
+        total = _flush(F32(_flush(a)) + F32(_flush(b)))
+    # an exact zero sum of operands of opposite sign is +0
+    return F32(0.0) if total == 0 and np.signbit(a) != np.signbit(b) else total
+
+
+def f_mul(a, b):
+    with np.errstate(over="ignore", invalid="ignore"):
+        return _flush(F32(_flush(a)) * F32(_flush(b)))
+
+
+def entry_powers(scale):
+    """P_j[p] for j = 0 to 63 and p = 0 to 7, FP32."""
+    step = F32(256.0 / (scale if scale else 1))
+    powers = np.zeros((hm.LUT_ENTRIES, 8), np.float32)
+    for entry in range(hm.LUT_ENTRIES):
+        radius = f_mul(F32(entry), step)
+        powers[entry, 0] = F32(1.0)
+        powers[entry, 1] = radius
+        for power in range(2, 8):
+            powers[entry, power] = f_mul(powers[entry, power - 1], radius)
+    return powers
+
+
+def to_entry(value):
+    """floor(V 16384 + 1/2) clamped; a NaN clamps as a positive value."""
+    if np.isnan(value):
+        return 32767, True
+    scaled = float(f_mul(value, F32(16384.0)))
+    if np.isinf(scaled):
+        return (32767 if scaled > 0 else -32768), True
+    level = int(np.floor(scaled + 0.5))
+    clamped = min(max(level, -32768), 32767)
+    return clamped, clamped != level
+
+
+def build_exact(coef_bits, map_words, live, scale, mu_raw, num_lut):
+    """Builder result for the coefficients (real bits, imaginary bits) and the live tables.
+
+    live[k] is (I, Q) of LUT k in the capture's bank. Returns the new tables and
+    the saturation count.
+    """
+    num_coef = len(coef_bits)
+    fields = [((map_words[c // 4] >> (8 * (c % 4))) & 0xF, (map_words[c // 4] >> (8 * (c % 4) + 4)) & 7)
+              for c in range(num_coef)]
+    w_re = [F32(np.array([bits[0]], np.uint32).view(np.float32)[0]) for bits in coef_bits]
+    w_im = [F32(np.array([bits[1]], np.uint32).view(np.float32)[0]) for bits in coef_bits]
+    powers = entry_powers(scale)
+    damping = F32(mu_raw / 32768.0)
+    tables = []
+    saturated = 0
+    for table in range(num_lut):
+        new_i = np.zeros(hm.LUT_ENTRIES, np.int64)
+        new_q = np.zeros(hm.LUT_ENTRIES, np.int64)
+        for entry in range(hm.LUT_ENTRIES):
+            b_re = F32(0.0)
+            b_im = F32(0.0)
+            for coef, (lut, power) in enumerate(fields):
+                if lut == table:
+                    b_re = f_add(b_re, f_mul(w_re[coef], powers[entry, power]))
+                    b_im = f_add(b_im, f_mul(w_im[coef], powers[entry, power]))
+            clamped = False
+            for part, built, out in ((0, b_re, new_i), (1, b_im, new_q)):
+                level = F32(int(live[table][part][entry]) / 16384.0)
+                diff = f_add(built, f_mul(F32(-1.0), level))
+                value = f_add(level, f_mul(damping, diff))
+                out[entry], hit = to_entry(value)
+                clamped = clamped or hit
+            saturated += int(clamped)
+        tables.append((new_i, new_q))
+    return tables, saturated
+
+
+# ACLR at the PA output
+
+
+def aclr_of_beats(beats, pa, seed=1, stream=0):
+    """ACLR of the twin PA's output for DAC beats (two samples a beat)."""
+    samples = pa_model.beats_to_complex(beats)
+    return pa_model.aclr_db(pa_model.pa_run(pa, samples, seed, stream))
+
+
+# floating-point closed loop with a PA of choice
+
+
+def float_loop(build, pa_name, iterations=5, mu=adapt.MU):
+    loop = adapt.AdaptLoop(build, mu=mu)
+    loop.loop = pa_model.LoopParams(pa_set(pa_name), loop.loop.rx, loop.loop.seed)
+    return loop.run(iterations)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="floating-point closed loop per PA set")
+    parser.add_argument("--build", default="small", choices=sorted(adapt.TABLES))
+    parser.add_argument("--pa", default="second", choices=["default", "second", "wrong"])
+    parser.add_argument("--iterations", type=int, default=5)
+    parser.add_argument("--uncorrected", action="store_true", help="ACLR of each PA set without correction")
+    args = parser.parse_args()
+    if args.uncorrected:
+        for name in ("default", "second", "wrong"):
+            pa_out = pa_model.pa_run(pa_set(name), pa_model.dac_signal())
+            print(f"{name}: {pa_model.aclr_db(pa_out):.2f} dBc")
+        return
+    print("iteration  ACLR dBc  error dB  action")
+    for item in float_loop(args.build, args.pa, args.iterations):
+        print(f"{item.number:9d}  {item.aclr:8.2f}  {10 * np.log10(item.error):8.2f}  {item.action}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,375 @@
+  localparam logic [31:0] LOOP_ST_SW_PENDING = 32'h1;
+  localparam logic [31:0] LOOP_ST_SW_FLIGHT = 32'h2;
+  localparam logic [31:0] LOOP_ST_ENG_PENDING = 32'h4;
+  localparam logic [31:0] LOOP_ST_ENG_FLIGHT = 32'h8;
+  localparam logic [31:0] LOOP_ST_BANK = 32'h10;
+  localparam logic [31:0] LOOP_ST_OWNER = 32'h20;
+  localparam logic [31:0] LOOP_PHASE_MASK = 32'hf00;
+  localparam longint LOOP_CAPTURE_LIMIT = 12 * OBS_SLOT;
+  localparam longint LOOP_PROCESS_LIMIT = 700000;
+  localparam longint LOOP_FLIP_LIMIT = 8000;
+  localparam int LOOP_LUT_BEATS = `HDFE_LUT_ENTRIES / 4;
+
+  int loop_ant;
+
+  // polls without failing, so the test can tell what was missed
+  task automatic loop_wait(input logic [15:0] addr, input logic [31:0] expected,
+                           input logic [31:0] mask, input longint max_cycles, output bit matched,
+                           output logic [31:0] value);
+    bit err;
+    longint first;
+    first   = cycle;
+    matched = 1'b0;
+    forever begin
+      apb_read(addr, value, err);
+      if (!err && (value & mask) == (expected & mask)) begin
+        matched = 1'b1;
+        break;
+      end
+      if (cycle - first >= max_cycles) break;
+    end
+  endtask
+
+  // the phase while processing runs, or nothing once it has ended
+  task automatic loop_wait_phase(input int phase, output bit matched, output logic [31:0] value);
+    bit err;
+    matched = 1'b0;
+    forever begin
+      apb_read(`HDFE_REG_ENG_STATUS, value, err);
+      if (err || !value[0]) break;
+      if (int'(value[11:8]) == phase) begin
+        matched = 1'b1;
+        break;
+      end
+    end
+  endtask
+
+  // an engine flip of the antenna pending, or nothing once processing has ended
+  task automatic loop_wait_pending(input int ant, output bit matched, output logic [31:0] value);
+    logic [31:0] status;
+    bit err;
+    matched = 1'b0;
+    forever begin
+      apb_read(ant_reg(ant, `HDFE_ANT_COMMIT_STAT), value, err);
+      if (!err && (value & LOOP_ST_ENG_PENDING) != 0) begin
+        matched = 1'b1;
+        break;
+      end
+      apb_read(`HDFE_REG_ENG_STATUS, status, err);
+      if (!err && !status[0]) begin
+        apb_read(ant_reg(ant, `HDFE_ANT_COMMIT_STAT), value, err);
+        matched = !err && (value & LOOP_ST_ENG_PENDING) != 0;
+        break;
+      end
+    end
+  endtask
+
+  // solver refusals of the adapted antennas so far
+  task automatic loop_refusals(input logic [31:0] ants, output logic [31:0] total);
+    logic [31:0] value;
+    total = '0;
+    for (int a = 0; a < NUM_ANT; a++)
+    if (ants[a]) begin
+      obs_read(ant_reg(a, `HDFE_ANT_ADAPT_REFUSE), value);
+      total += value;
+    end
+  endtask
+
+  task automatic loop_log_regs(input string label, input int ant);
+    for (logic [15:0] offset = `HDFE_ANT_ADAPT_STAT; offset <= `HDFE_ANT_ADAPT_STALE; offset += 16'h4)
+      eng_log(label, ant_reg(ant, 10'(offset)));
+    eng_log(label, ant_reg(ant, `HDFE_ANT_COMMIT_STAT));
+    eng_log(label, ant_reg(ant, `HDFE_ANT_EPOCH));
+    eng_log(label, ant_reg(ant, `HDFE_ANT_ADAPT_CTRL));
+    eng_log(label, `HDFE_REG_ENG_STATUS);
+    eng_log(label, `HDFE_REG_ENG_MAT_CYC);
+    eng_log(label, `HDFE_REG_ALIGN_ERR);
+    eng_log(label, `HDFE_REG_ENG_ABORTS);
+    eng_log(label, `HDFE_REG_CAP_TAG);
+    eng_log(label, `HDFE_REG_CAP_DONE);
+    eng_log(label, `HDFE_REG_CAP_DISCARD);
+    eng_log(label, `HDFE_REG_IRQ_STATUS);
+    eng_log(label, `HDFE_REG_IRQ_PENDING);
+    log_event("loop_irq", $sformatf("%s %0d", label, irq));
+  endtask
+
+  task automatic loop_dump_region(input string path, input logic [23:0] base, input int beats);
+    logic [127:0] data[$];
+    int fd;
+    fd = $fopen(path, "w");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    for (int first = 0; first < beats; first += OBS_BURST) begin
+      u_axi.read(base + 24'(16 * first), beats - first < OBS_BURST ? beats - first : OBS_BURST,
+                 RESP_OKAY, data);
+      foreach (data[i]) $fdisplay(fd, "%032h", data[i]);
+    end
+    $fclose(fd);
+  endtask
+
+  // both LUT banks of the antenna, every LUT, from the mirror
+  task automatic loop_dump_luts(input string path, input int ant);
+    logic [127:0] data[$];
+    int fd;
+    fd = $fopen(path, "w");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    for (int bank = 0; bank < 2; bank++)
+    for (int table_index = 0; table_index < NUM_LUT; table_index++) begin
+      u_axi.read(obs_lut_addr(ant, bank, table_index), LOOP_LUT_BEATS, RESP_OKAY, data);
+      foreach (data[i]) $fdisplay(fd, "%032h", data[i]);
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic loop_dump_step(input string label, input int ant, input bit with_capture);
+    if (with_capture) obs_dump({"cap_", label});
+    loop_dump_region({"mat_", label, ".txt"}, `HDFE_WIN_MAT_BASE, ENG_MAT_BEATS);
+    loop_dump_region({"coef_", label, ".txt"}, `HDFE_WIN_COEF_BASE, `HDFE_COEF_WORDS * 8 / 16);
+    loop_dump_luts({"lut_", label, ".txt"}, ant);
+  endtask
+
+  // one beat to every LUT of a bank, each response logged
+  task automatic loop_probe_bank(input string label, input int ant, input int bank);
+    logic [127:0] beat[$];
+    logic [15:0] strb[$];
+    logic [1:0] resp;
+    beat = {128'h0123_4567_89ab_cdef_0011_2233_4455_6677};
+    strb = {16'hffff};
+    u_axi.write_raw(obs_lut_addr(ant, bank, 0), beat, strb, `HDFE_AXI_SIZE_FULL,
+                    `HDFE_AXI_BURST_INCR, resp);
+    log_event("loop_probe", $sformatf("%s %0d %0d", label, bank, resp));
+  endtask
+
+  task automatic loop_unmute(input int ant);
+    apb_write(obs_shadow(ant, `HDFE_GRP_OUT_CTRL), 32'h0);
+    obs_commit(ant, `HDFE_MODE_SAMPLE, 1'b0);
+    obs_wait_idle(ant);
+  endtask
+
+  // disturbance of a step, once the engine is in the given phase
+  task automatic loop_event(input int index, input int ant, input string kind);
+    int phase;
+    int delay;
+    bit matched;
+    logic [31:0] value;
+    logic [31:0] status;
+    string path;
+    phase = obs_arg($sformatf("EV_PHASE%0d", index), -1);
+    delay = obs_arg($sformatf("EV_AT%0d", index), 0);
+    if (phase >= 0) begin
+      loop_wait_phase(phase, matched, value);
+      log_event("loop_phase", $sformatf("%0d %0d %0d %08h", index, phase, matched, value));
+      if (!matched) return;
+    end
+    wait_cycles(delay);
+    eng_log($sformatf("ev%0d", index), `HDFE_REG_ENG_STATUS);
+    log_event("loop_event", $sformatf("%0d %s", index, kind));
+    case (kind)
+      "path": begin
+        apb_write(`HDFE_REG_SOFT_RESET, 32'h1 << ant);
+        wait_cycles(16);
+        apb_write(`HDFE_REG_SOFT_RESET, 32'h0);
+        eng_log($sformatf("ev%0d", index), `HDFE_REG_ENG_STATUS);
+        loop_unmute(ant);
+      end
+      "engine": begin
+        apb_write(`HDFE_REG_SOFT_RESET, OBS_ENGINE);
+        wait_cycles(16);
+        apb_write(`HDFE_REG_SOFT_RESET, 32'h0);
+      end
+      // software loads tables into the idle bank while the capture is in processing
+      "tables": begin
+        obs_read(ant_reg(ant, `HDFE_ANT_COMMIT_STAT), status);
+        loop_probe_bank($sformatf("owned%0d", index), ant, status[4] ? 0 : 1);
+        apb_write(ant_reg(ant, `HDFE_ANT_ADAPT_CTRL), 32'h0);
+        loop_wait(ant_reg(ant, `HDFE_ANT_COMMIT_STAT), 32'h0, LOOP_ST_OWNER, LOOP_FLIP_LIMIT,
+                  matched, value);
+        log_event("loop_owner", $sformatf("%0d %0d %08h", index, matched, value));
+        eng_log($sformatf("ev%0d", index), `HDFE_REG_ENG_STATUS);
+        if ($value$plusargs("LUTB=%s", path)) obs_write_lut(ant, status[4] ? 0 : 1, path);
+        loop_dump_luts($sformatf("lut_tables%0d.txt", index), ant);
+      end
+      // hold the input so that the engine's flip stays pending, then meet it with
+      // a bus write to each bank and a software commit on the same sample
+      "collide", "collide_reset", "flight": begin
+        pause(ant);
+        loop_wait_pending(ant, matched, value);
+        log_event("loop_pending", $sformatf("%0d %0d %08h", index, matched, value));
+        if (!matched) begin
+          stream(ant, 1'b1);
+          return;
+        end
+        loop_log_regs($sformatf("pending%0d", index), ant);
+        loop_dump_luts($sformatf("lut_pending%0d.txt", index), ant);
+        // one sample lands the flip, whose token then waits in the stalled path
+        if (kind == "flight") begin
+          step(ant, 1);
+          wait_cycles(8);
+          loop_log_regs($sformatf("landed%0d", index), ant);
+        end
+        loop_probe_bank($sformatf("pending%0d", index), ant, 0);
+        loop_probe_bank($sformatf("pending%0d", index), ant, 1);
+        if (kind != "collide_reset") begin
+          apb_write(obs_shadow(ant, `HDFE_GRP_TRIM), 32'h0000_3fff);
+          obs_commit(ant, `HDFE_MODE_SAMPLE, 1'b0);
+        end else begin
+          apb_write(`HDFE_REG_SOFT_RESET, 32'h1 << ant);
+          wait_cycles(16);
+          apb_write(`HDFE_REG_SOFT_RESET, 32'h0);
+        end
+        loop_log_regs($sformatf("collide%0d", index), ant);
+        stream(ant, 1'b1);
+        wait_cycles(4);
+        loop_log_regs($sformatf("resumed%0d", index), ant);
+        loop_dump_luts($sformatf("lut_resumed%0d.txt", index), ant);
+        if (kind == "collide_reset") loop_unmute(ant);
+      end
+      default: fail($sformatf("unknown loop event %s", kind));
+    endcase
+  endtask
+
+  // identity tables live on bank 1, the actuator on, adaptation and observation enabled
+  task automatic loop_start(input logic [31:0] ants, input logic [31:0] dpd_ctrl);
+    string path;
+    bit matched;
+    logic [31:0] value;
+    if (!$value$plusargs("LUTA=%s", path)) begin
+      fail("+LUTA is missing");
+      return;
+    end
+    for (int a = 0; a < NUM_ANT; a++)
+    if (ants[a]) begin
+      obs_write_lut(a, 1, path);
+      apb_write(obs_shadow(a, `HDFE_GRP_DPD_CTRL), dpd_ctrl);
+      apb_write(obs_shadow(a, `HDFE_GRP_OUT_CTRL), 32'h0);
+      obs_commit(a, `HDFE_MODE_SAMPLE, 1'b1);
+      obs_wait_idle(a);
+      apb_write(ant_reg(a, `HDFE_ANT_ADAPT_CTRL), 32'h1);
+      loop_wait(ant_reg(a, `HDFE_ANT_COMMIT_STAT), LOOP_ST_OWNER, LOOP_ST_OWNER, LOOP_FLIP_LIMIT,
+                matched, value);
+      if (!matched) fail($sformatf("antenna %0d: the engine did not take the banks", a));
+    end
+  endtask
+
+  // one single-shot capture a step, processed by the engine, then logged and dumped
+  task automatic loop_test_run();
+    string path;
+    string kind;
+    logic [31:0] ants;
+    logic [31:0] dpd_ctrl;
+    logic [31:0] tag;
+    logic [31:0] value;
+    logic [31:0] done;
+    logic [31:0] refusals;
+    int retries;
+    int steps;
+    int ant;
+    int pa_ant;
+    int delay;
+    bit matched;
+    bit dump;
+    bit err;
+    loop_ant = obs_arg("ANT", 0);
+    ants = 32'(obs_arg("ANTS", 1 << loop_ant));
+    steps = obs_arg("STEPS", 1);
+    delay = obs_arg("DELAY", 3);
+    dpd_ctrl = 32'(obs_arg("DPDCTRL", 32'h6000_0000));
+    dump = obs_arg("DUMP", 1) != 0;
+    wait_cycles(OBS_FLUSH);
+    if ($value$plusargs("SETUP=%s", path)) eng_setup(path);
+    apb_write(`HDFE_REG_ENG_CTRL, 32'h0);
+    apb_write(`HDFE_REG_IRQ_ENABLE, 32'h3c00_0000);
+    loop_start(ants, dpd_ctrl);
+    obs_slot_grid(loop_ant);
+    obs_tdd("all", '0);
+    apb_write(`HDFE_REG_OBS_SETTLE, 32'h10);
+    obs_enable(ants, delay);
+    for (int a = 0; a < NUM_ANT; a++)
+    if (ants[a]) begin
+      loop_log_regs($sformatf("start_a%0d", a), a);
+      loop_dump_luts($sformatf("lut_start_a%0d.txt", a), a);
+      loop_dump_region($sformatf("coef_start_a%0d.txt", a), `HDFE_WIN_COEF_BASE,
+                       `HDFE_COEF_WORDS * 8 / 16);
+    end
+    log_event("loop_start", $sformatf("%08h", ants));
+    for (int index = 0; index < steps; index++) begin
+      if ($value$plusargs($sformatf("PRE%0d=%%s", index), path)) eng_setup(path);
+      if (obs_arg($sformatf("REARM%0d", index), 0) != 0)
+        for (int a = 0; a < NUM_ANT; a++)
+        if (ants[a]) begin
+          apb_write(ant_reg(a, `HDFE_ANT_ADAPT_CTRL), 32'h0);
+          apb_poll(ant_reg(a, `HDFE_ANT_COMMIT_STAT), 32'h0, LOOP_ST_OWNER, LOOP_FLIP_LIMIT);
+          // value 2 also flips the banks while software owns them
+          if (obs_arg($sformatf("REARM%0d", index), 0) == 2) begin
+            obs_commit(a, `HDFE_MODE_SAMPLE, 1'b1);
+            obs_wait_idle(a);
+          end
+          loop_log_regs($sformatf("rearm%0d", index), a);
+          apb_write(ant_reg(a, `HDFE_ANT_ADAPT_CTRL), 32'h1);
+          apb_poll(ant_reg(a, `HDFE_ANT_COMMIT_STAT), LOOP_ST_OWNER, LOOP_ST_OWNER, LOOP_FLIP_LIMIT);
+        end
+      // a capture whose solve is refused is taken again, up to +RETRY times a step
+      retries = obs_arg("RETRY", 0);
+      forever begin
+        loop_refusals(ants, refusals);
+        if ($value$plusargs($sformatf("PA%0d=%%s", index), path)) begin
+          pa_ant = obs_arg($sformatf("PA_ANT%0d", index), loop_ant);
+          u_rfloop.load_pa(pa_ant, path);
+          log_event("loop_pa", $sformatf("%0d %0d %s", index, pa_ant, path));
+        end
+        // a single shot without hold, because hold keeps the last capture and starts none; the
+        // buffer still shows that capture, so the new one is told by the count
+        obs_read(`HDFE_REG_CAP_DONE, done);
+        apb_write(`HDFE_REG_OBS_CTRL, OBS_SINGLE);
+        loop_wait(`HDFE_REG_CAP_DONE, done + 32'h1, '1, LOOP_CAPTURE_LIMIT, matched, value);
+        if (!matched) begin
+          fail($sformatf("step %0d: no capture finished", index));
+          return;
+        end
+        obs_read(`HDFE_REG_CAP_TAG, tag);
+        ant = int'(tag[1:0]);
+        log_event("loop_cap", $sformatf("%0d %0d", index, ant));
+        apb_read(`HDFE_REG_ENG_STATUS, value, err);
+        if (err) begin
+          fail("ENG_STATUS answers pslverr, so the engine is missing");
+          return;
+        end
+        eng_log($sformatf("cap%0d", index), `HDFE_REG_ENG_STATUS);
+        if ($value$plusargs($sformatf("PAB%0d=%%s", index), path)) begin
+          u_rfloop.load_pa(obs_arg($sformatf("PA_ANT%0d", index), loop_ant), path);
+          log_event("loop_pa", $sformatf("%0d back %s", index, path));
+        end
+        if ($value$plusargs($sformatf("EV%0d=%%s", index), kind)) loop_event(index, ant, kind);
+        loop_wait(`HDFE_REG_ENG_STATUS, 32'h0, 32'h1, LOOP_PROCESS_LIMIT, matched, value);
+        if (!matched) fail($sformatf("step %0d: processing still runs", index));
+        loop_refusals(ants, value);
+        if (retries == 0 || value == refusals) break;
+        retries--;
+        log_event("loop_retry", $sformatf("%0d %0d", index, ant));
+      end
+      log_event("loop_done", $sformatf("%0d %0d", index, ant));
+      loop_log_regs($sformatf("done%0d", index), ant);
+      if (dump) loop_dump_step($sformatf("%0d", index), ant, 1'b1);
+      loop_wait(ant_reg(ant, `HDFE_ANT_COMMIT_STAT), 32'h0, LOOP_ST_ENG_PENDING | LOOP_ST_ENG_FLIGHT,
+                LOOP_FLIP_LIMIT, matched, value);
+      wait_cycles(8);
+      log_event("loop_landed", $sformatf("%0d %0d %0d", index, ant, matched));
+      loop_log_regs($sformatf("flip%0d", index), ant);
+      if (dump) loop_dump_luts($sformatf("lut_flip%0d.txt", index), ant);
+      apb_write(`HDFE_REG_OBS_CTRL, 32'h0);
+    end
+    for (int a = 0; a < NUM_ANT; a++) if (ants[a]) loop_log_regs($sformatf("end_a%0d", a), a);
+  endtask
+
+  task automatic loop_dispatch(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "loop_run": loop_test_run();
+      default: found = 1'b0;
+    endcase
+  endtask
