@@ -406,7 +406,7 @@ module tb_adapt;
       reg_w(RW_ADDR[i], RW_RESET[i]);
     end
     for (int a = 'h840; a <= 'h86c; a += 4) begin
-      reg_r(16'(a), value);
+      reg_expect(16'(a), 0);
       reg_w(16'(a), $urandom, 1);
     end
     foreach (RW_ADDR[i]) reg_expect(RW_ADDR[i], RW_RESET[i]);
