@@ -83,8 +83,10 @@ DEFAULTS = {
 }
 
 # the default pivot fraction (1e-5) refuses 256-QAM captures with the 40-coefficient table, whose
-# smallest scaled pivots lie between 1.5e-6 and 9e-6, so the loop runs at 1e-7
-LOOP_ENGINE = {"ADAPT_PIVOT": 0x33D6_BF95}
+# smallest scaled pivots lie between 1.5e-6 and 9e-6, so the loop runs at 1e-7; the error power of
+# a converged loop wanders by more than the default margin of 1.25 near the alignment floor, so
+# the loop rolls back on a rise of 6 dB (4.0), as the floating-point model does
+LOOP_ENGINE = {"ADAPT_PIVOT": 0x33D6_BF95, "ADAPT_MARGIN": 0x4080_0000}
 
 IRQ_FLIP_REFUSED = 8
 IRQ_HALT = 1 << 26
@@ -157,7 +159,8 @@ class LoopRun:
         return model_loop.pa_set(self.pa.get(ant, "default"))
 
     def cycles(self):
-        return SETUP_CYCLES + STEP_CYCLES[self.build] * len(self.steps)
+        """Stimulus and watchdog length, with room for two captures taken again."""
+        return SETUP_CYCLES + STEP_CYCLES[self.build] * (len(self.steps) + min(self.retry, 1) * 2)
 
     def setup_lines(self):
         lines = []

@@ -84,7 +84,7 @@ def test_dr14_tone_refused(sim, hdfe_build):
 def test_dr13_rollback_blocked_by_commit(sim, hdfe_build):
     """A rollback meets a software commit on one sample, is refused, retried and lands; the old bank is untouched."""
     steps = [Step(), Step(pa="wrong", pa_back="default", event="collide")]
-    run, result, ant = run_loop(sim, hdfe_build, steps)
+    run, result, ant = run_loop(sim, hdfe_build, steps, engine={"ADAPT_MARGIN": 0x3FA0_0000})
     problems = []
     first = result.regs("flip0")
     pending = result.regs("pending1")

@@ -8,6 +8,9 @@ HALT_REFUSALS = 2
 HALT_SATURATION = 3
 HALT_CEILING = 4
 
+# the default margin, a rise of 0.97 dB, which the wrong PA exceeds by about 2 dB
+MARGIN = 0x3FA0_0000
+
 # index scale 0.25: the tables reach |x| = 3.9, where the polynomial leaves the LUT range
 WIDE_SCALE = 0x1000
 
@@ -60,7 +63,7 @@ def not_processed(result, step):
 def test_rollback_worse_update(sim, hdfe_build):
     """A wrong PA during the evaluation capture makes the update look worse: rollback to the previous bank."""
     steps = [Step(), Step(pa="wrong", pa_back="default"), Step(), Step()]
-    run, result, ant = run_loop(sim, hdfe_build, steps)
+    run, result, ant = run_loop(sim, hdfe_build, steps, engine={"ADAPT_MARGIN": MARGIN})
     start = result.regs(f"start_a{ant}")
     first = result.regs("flip0")
     rolled = result.regs("flip1")
