@@ -55,9 +55,11 @@ synth:
 	set -o pipefail; python3 syn/synth_report.py $(SYN_WORK) $(SYN_UNITS) | tee $(SYN_DIR)/summary.txt
 
 # A unit whose synthesis runs past the limit is stopped and has no reports.
+# The flow runs serially because its netlist rule names two targets, and a
+# parallel make would start synthesis once for each.
 synth-%:
 	mkdir -p $(SYN_DIR)/log
-	timeout $(SYN_LIMIT) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath $(SYN_DIR)/src/syn/config.mk) \
+	timeout $(SYN_LIMIT) $(MAKE) -j 1 -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath $(SYN_DIR)/src/syn/config.mk) \
 	  HDFE_UNIT=$* WORK_HOME=$(SYN_WORK) synth > $(SYN_DIR)/log/$*.log 2>&1
 	HDFE_DESIGN=$* HDFE_NETLIST=$(SYN_WORK)/results/asap7/$*/base/1_2_yosys.v \
 	  HDFE_REPORTS=$(SYN_WORK)/reports/asap7/$*/base HDFE_SDC=$(SYN_DIR)/src/syn/hdfe.sdc \

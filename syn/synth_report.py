@@ -36,10 +36,10 @@ def cell_counts(stat):
     """Cell count, area and macro instances of the top from synth_stat.txt."""
     top = stat.rfind("=== design hierarchy ===")
     body = stat[top:] if top >= 0 else stat
-    cells = int(section(body, r"^\s+(\d+)\s+[\d.]+\s+cells$", "cell count").group(1))
+    cells = int(section(body, r"^\s+(\d+)\s+\S+\s+cells$", "cell count").group(1))
     area = float(section(body, r"^\s+Chip area for (?:top )?module .*: ([\d.]+)$", "chip area").group(1))
     macros = collections.Counter()
-    for count, name in re.findall(r"^\s+(\d+)\s+(?:[\d.]+\s+)?(fake\w+)$", body, re.M):
+    for count, name in re.findall(r"^\s+(\d+)\s+(?:\S+\s+)?(fake\w+)$", body, re.M):
         macros[name] += int(count)
     return cells, area, macros
 
