@@ -78,7 +78,7 @@ The accumulator keeps the last eight z samples in a window, w[j] = z(t - j)
 for the newest stream sample t, as the actuator does. Coefficient c
 maps to LUT k and power p through the antenna's coefficient table, and LUT
 k's delays m and e come from the antenna's active ``DPD_DELAY`` words. The
-basis value and its target are
+basis value and its target are::
 
     phi_c(t) = w[m] |w[e]|^p,  target u(t - 4),
 

@@ -45,7 +45,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - The builder holds its claim until its flip passes the actuator or
        is refused. Engine flips carry the expected epoch and bank and are
        refused at landing when either has changed.
-     - The engine flip refusals on epoch and bank changes are covered by ``test_unit_commit.py``. The builder's claim is not built yet, so no test covers that part.
+     - ``test_unit_commit.py`` (engine flip refusals on epoch and bank changes), ``test_unit_builder.py::test_builder_claim`` (claim held until the flip lands and the actuator shows the bank, or the flip is refused), ``test_loop_dr.py::test_dr3_claim_through_flip``
    * - DR-4
      - A path soft reset while a commit is in flight either leaves the
        engine waiting for a token that never comes, or leaves working
@@ -55,7 +55,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - The path reset keeps the active group, clears pending and in-flight
        state, increments the epoch, and the first sample after release
        carries a forced token and flip that reload every working copy.
-     - ``test_path_dr.py::test_dr4_soft_reset_in_flight`` (seven phases), ``test_dir_reset.py::test_dir_reset_during_commit`` (four phases), ``test_unit_commit.py``. The adaptation iteration part is not built yet.
+     - ``test_path_dr.py::test_dr4_soft_reset_in_flight`` (seven phases), ``test_dir_reset.py::test_dir_reset_during_commit`` (four phases), ``test_unit_commit.py``, ``test_eng_abort.py::test_abort_phases`` (path soft reset in alignment and accumulation), ``test_loop_dr.py::test_dr4_path_reset_mid_iteration``
    * - DR-5
      - A tag is armed and the timing unit then steps the time count past
        it or back to zero. The commit lands mid-symbol without a flag, or
@@ -80,7 +80,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - The LUT banks belong to software while adaptation is disabled and
        to the engine while it is enabled. The other writer gets SLVERR or
        is not started.
-     - SLVERR on LUT writes while the engine owns the banks in ``test_ctrl_axi.py``. Disabling in mid-iteration is not covered, because the engine is not built yet.
+     - SLVERR on LUT writes while the engine owns the banks in ``test_ctrl_axi.py``, builder writes refused unless the engine owns the banks in ``test_unit_builder.py::test_builder_real_port`` and ``hdfe_lut_builder_check``, adaptation disabled in mid-run in ``test_eng_abort.py::test_abort_phases`` and ``test_loop_dr.py::test_dr7_tables_during_processing``
    * - DR-8
      - Fifteen 8 x 8 accumulator tiles waste lanes on the diagonal and need
        about 247,000 cycles against about 210,000 allowed.
@@ -88,7 +88,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - Ten off-diagonal passes and three passes of packed diagonal
        triangles with per-lane operand tables: 13 passes, about 214,000
        cycles.
-     - none yet, because the accumulator is not built
+     - ``test_unit_accum.py::test_cycles`` (exact cycle formula in both builds), ``test_eng_accum.py::test_accum_exponent`` (``ENG_PASSES`` 13 and ``ENG_ACC_CYC`` 212,834 in the large build, 10 and 163,401 in the small build)
    * - DR-9
      - The CFR delay line holds two samples in a 64-bit word, so the three
        sideband bits of each sample do not fit.
@@ -113,9 +113,9 @@ severity, the fix now in the design, and the test or run that covers it.
      - high
      - Every path reset leaves the output muted, the forced token never
        unmutes, and only a later commit with mute clear starts the unmute
-       ramp. The fault latch of the overpower shutdown will be kept through
-       a path reset.
-     - ``test_dir_reset.py::test_dir_reset_leaves_muted``, ``hdfe_out_check`` (a forced token never unmutes). The overpower part is not built yet.
+       ramp. The fault latch of the overpower shutdown is kept through a
+       path reset.
+     - ``test_dir_reset.py::test_dir_reset_leaves_muted``, ``test_prot_shutdown.py::test_shutdown_fault_and_restart`` (fault kept through a path reset), ``test_unit_out.py::test_overpower_shutdown``, ``hdfe_out_check`` (a forced token never unmutes, no unmute under a fault)
    * - DR-12
      - Adaptation is enabled while a software commit with a flip is
        pending. The engine claims the bank that the commit will activate
@@ -133,7 +133,7 @@ severity, the fix now in the design, and the test or run that covers it.
        while a software commit is pending. Retrying a refused rollback with
        the current epoch and protecting the previous bank belong to the
        adaptation controller.
-     - The engine flip landing while a software commit is pending is covered by ``test_unit_commit.py``. The rollback retry is not built yet.
+     - ``test_unit_commit.py`` (engine flip landing while a software commit is pending), ``test_unit_adapt.py::test_adapt_iteration`` (rollback retried with the current epoch), ``test_loop_dr.py::test_dr13_rollback_blocked_by_commit``
    * - DR-14
      - After diagonal loading, the pivot test cannot tell a rank-one capture
        (a constant-envelope tone) from a good one, so coefficients fitted
@@ -142,7 +142,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - The condition check factors the matrix in an orthogonal
        envelope-polynomial basis before loading and applies the pivot test
        there.
-     - none yet, because the solver is not built. The case is in the test plan in ``doc/verification.rst``.
+     - ``test_unit_solver.py::test_solver_tone``, ``test_solver_collinear`` and ``test_solver_pivot_threshold`` (both builds), ``test_loop_dr.py::test_dr14_tone_refused``
    * - DR-15
      - The slot counter that indexes the downlink pattern starts at zero
        after a reset, whatever slot the radio is in, so uplink symbols can

@@ -16,7 +16,7 @@ Running
 lint`` runs Verilator and slang on both builds, ``make elab`` reads the
 whole design into Yosys and checks for latches, combinational loops and
 undriven or multiply driven nets, and ``make mutants`` runs the mutant
-table. ``make papr`` measures the crest-factor target on the RTL output.
+table. ``make papr`` measures the crest-factor target on the RTL output, and ``make aclr-loop`` the closed-loop targets.
 
 Testbench
 ---------
@@ -52,6 +52,39 @@ the unit against a calculation written from its document.
      - ``dv/tests/test_unit_dpd.py``
    * - observation schedule and capture
      - ``dv/tests/test_unit_obs.py``
+   * - FP32 add and multiply
+     - ``dv/tests/test_unit_fp.py``: corner pairs and 400,000 random pairs
+       of each operation bit for bit against NumPy float32 with subnormals
+       flushed, and the latency of every result
+   * - alignment
+     - ``dv/tests/test_unit_align.py``: lags -32 and 31, fractions across a
+       sample, gains, phases and noise against the injected delay and gain,
+       aborts in every phase, failure cases, and every result bit for bit
+       against ``dv/model/hdfe_model_align.py``
+   * - accumulator and matrix memory
+     - ``dv/tests/test_unit_accum.py``: random, OFDM through the PA model,
+       weak, hot and tiny captures (block exponents from -4 up), a clamped
+       peak, stream gaps, abort and reset in mid-pass, every matrix word
+       bit for bit against an independent implementation of
+       ``doc/accumulator.rst`` and against float64 within its bound, and
+       the cycle formula
+   * - solver
+     - ``dv/tests/test_unit_solver.py``: random well-conditioned and
+       ill-conditioned problems against ``numpy.linalg.lstsq``, the pivot
+       threshold on both sides, a collinear matrix, a constant-envelope
+       tone, all-zero and zero-basis matrices, too few terms, non-finite
+       values, aborts in every phase, the reciprocal square root bit for
+       bit, and untouched memory after every refusal
+   * - LUT builder
+     - ``dv/tests/test_unit_builder.py``: random coefficient sets bit for
+       bit against a NumPy FP32 evaluation, identity, saturation and
+       overflow, stale results, abort, the claim, the cycle budget, and
+       the real LUT port under bus traffic
+   * - adaptation controller
+     - ``dv/tests/test_unit_adapt.py``: the controller with stand-ins for
+       the datapath units (start rules, every abort cause, bus refusals,
+       the matrix window, cycle counts), and with real commit engines
+       against an independent model of the iteration rules
    * - register header
      - ``dv/tests/test_regs_header.py``
 
@@ -99,6 +132,45 @@ Top-level tests
    * - ``test_targets.py``
      - PAPR and EVM of the RTL output on the 100 MHz 256-QAM signal
        against the targets, and the RTL output equal to the model's
+   * - ``test_prot_shutdown.py``
+     - the firing sample, the ramp to exactly zero, zeros until the fault
+       is cleared and an unmute lands, the sticky fault and its interrupt,
+       the fault kept through a path reset (DR-11), and tag, symbol and
+       sample commits carrying a flip or an unmute landing one pair
+       before, on and after the firing pair
+   * - ``test_prot_meter.py``
+     - meter windows on OFDM and a ramp to full scale, a commit inside a
+       window, overrun, length and threshold changes, a path reset in mid
+       window, and the CCDF counts against the PAPR measurement of ``make
+       papr``
+   * - ``test_prot_obs.py``
+     - a capture of an antenna that shuts down is discarded with reason 2
+       and the schedule moves to the other antenna
+   * - ``test_obs_labels.py``
+     - an input gap and a DAC stall longer than a symbol across slot
+       edges, in a pattern with uplink symbols
+   * - ``test_eng_align.py``
+     - alignment against the receiver model at integer delays from -32 to
+       31 beyond the coarse delay and fractions across a sample, with gain,
+       phase and noise, every alignment register bit for bit against the
+       model and the estimates within the tolerances of
+       ``doc/alignment.rst``
+   * - ``test_eng_accum.py``
+     - every matrix word bit for bit against the model on two captures
+       with different block exponents, and the pass and cycle registers
+       (DR-8)
+   * - ``test_eng_abort.py``
+     - capture buffer and matrix window refused during processing and
+       answered after it, engine soft reset, path soft reset and
+       adaptation disabled in alignment and in accumulation, then a clean
+       run equal to the model
+   * - ``test_loop_dr.py``
+     - DR-3, DR-4 (iteration part), DR-7, DR-13 and DR-14 at the top level
+   * - ``test_loop_halts.py``
+     - a rollback after a deliberately worse update and each halt reason
+   * - ``test_loop_targets.py``
+     - the closed loop against ``numpy.linalg.lstsq`` and the builder's
+       LUT contents against the model
 
 Directed transmit-path tests
 ----------------------------
@@ -161,34 +233,6 @@ are read back over the window where the specification allows a read.
 The APB master reads at most one register every two cycles, so the last
 test bounds the change to a window of four cycles instead of one cycle.
 
-Planned tests of units not built yet
-------------------------------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - case
-     - planned test
-   * - a rank-one capture (constant-envelope tone at full scale) and an
-       empty capture reach the solver
-     - the solver refuses both and leaves the LUT banks untouched, while
-       a 256-QAM OFDM capture of the same power is solved and matches
-       ``numpy.linalg.lstsq`` within the stated tolerance (DR-14)
-   * - a rollback is due while a software commit is pending
-     - the engine flip lands before the software commit, or is retried
-       with the new epoch after it, and the previous bank is never written
-       in between (DR-13)
-   * - the builder's claim meets a software commit at several offsets
-     - the flip is refused when the epoch changed and the claim is held
-       until the flip passes the actuator or is refused (DR-3)
-   * - overpower shutdown then path soft reset before an unmute commit
-     - the fault latch and the mute survive the reset (DR-11)
-   * - a commit scheduled on the sample where an overpower shutdown fires
-     - the commit lands and the shutdown ramp is neither cancelled nor
-       shortened
-   * - accumulator cycle count per capture in both builds
-     - about 214,000 cycles in the large build (DR-8)
-
 Mutants
 -------
 
@@ -211,19 +255,34 @@ in ``dv/mutants/known_survivors.tsv`` with its reason as a known issue.
    * - result
      - mutants
    * - killed
-     - 24 of 30 (M20 and M30 by the observation register checks added to
-       ``test_ctrl_regs.py`` after the first run)
+     - M01 to M30 (except those below) on the previous release's RTL, M31,
+       M32, M34 to M40, M42 and M44 on this release's RTL, and M45 by the
+       reset-value check of the engine status registers in
+       ``test_unit_adapt.py`` (added after its first run, which it
+       survived, and not re-run)
    * - waived
      - M02 (seen only by the checker), M11 (equivalent by inspection)
    * - surviving, listed as known issues
-     - M16, M22
+     - M16, M22, M33, M41, M43, M46
+   * - removed because its line is gone
+     - M14 (the LUT port's ready line gained the builder requester)
+
+The first 30 rows were drawn over the transmit path, the register file,
+the window and the observation units. They have not been re-run on this
+release's RTL, whose register file, observation, output and LUT port
+units changed. Rows M31 to M46 were drawn later, by
+the same script and seed, over the adaptation engine and protection units
+(16 rows, half in control logic). Where an edit moved a drawn line, its row
+follows the line to its new number.
 
 PA and observation models
 -------------------------
 
 With ``+RFLOOP=<file>`` the observation stream comes from
 ``hdfe_tb_rfloop`` instead of the file source. Every antenna drives its own
-PA model with its DAC beats, one sample pair a cycle, and a cycle without a
+PA model with its DAC beats (``+RFLOOP_PA<a>=<file>`` gives antenna a its
+own parameters, and a test can switch an antenna to another PA while it
+runs), one sample pair a cycle, and a cycle without a
 DAC beat feeds zeros. The receiver takes the PA output of the antenna on
 ``obs_ant_sel`` and offers one beat a cycle, the earlier sample in bits
 31:0. A beat that is not taken is held, and the pair made meanwhile is
@@ -280,3 +339,39 @@ over the occupied 98.28 MHz, and the worse adjacent channel is reported.
      - -32.0 dBc
 
 ``python3 dv/model/pa_model.py --tune`` repeats the search for s.
+
+Closed loop
+-----------
+
+``make aclr-loop`` runs the adaptation loop in RTL at the top level of both
+builds: five updates per antenna on the 256-QAM signal after a 50 MHz
+channel filter, with the coefficient tables, delays and engine settings of
+``dv/model/hdfe_model_adapt.py``. After each landing the next 131,072 DAC
+beats of the antenna go through the NumPy twin of its PA, and ACLR is
+measured as above. The small build gives antenna 1 a second PA model.
+``ADAPT_LAT_MAX`` is read after the run. ``test_loop_targets.py`` runs the
+same loop in ``make test``, checks the ACLR and latency targets, checks
+each solve against ``numpy.linalg.lstsq`` of the captured basis, and
+compares the LUT contents that the builder writes with the model's. The
+figures below were measured on a build of the engine taken shortly before
+its last wiring changes. The test has checked the targets since.
+
+.. list-table:: Closed loop, measured by ``make aclr-loop``
+   :header-rows: 1
+
+   * - run
+     - uncorrected
+     - after updates 1 to 5
+     - ``ADAPT_LAT_MAX``
+   * - large build, antenna 0
+     - -32.41 dBc
+     - -38.57, -44.69, -50.21, -55.09, -58.54 dBc
+     - 276,871
+   * - small build, antenna 0
+     - -32.57 dBc
+     - -38.48, -44.31, -49.79, -54.56, -57.94 dBc
+     - 203,020
+   * - small build, antenna 1 (second PA)
+     - -33.73 dBc
+     - -39.62, -45.43, -50.86, -55.65, -57.24 dBc
+     - 203,020
