@@ -179,8 +179,15 @@ an address that is not listed, to an antenna block beyond ``NUM_ANT``,
 writes to read-only registers and refused writes complete with
 ``pslverr`` high and change nothing. ``pstrb`` selects the bytes written,
 and a write with ``pstrb`` zero completes without error and changes
-nothing. ``pprot`` is ignored. The register file completes every access
-with at most one wait state.
+nothing. ``pprot`` is ignored.
+
+Every access takes exactly one wait state. In the first cycle of the
+access phase ``pready`` is low and the access acts: a write takes effect,
+a ``TIME_LO`` read latches ``TIME_HI``, and the read data and ``pslverr``
+are captured from the state before the write. In the second cycle
+``pready`` is high and presents them. Outside that cycle ``prdata`` and
+``pslverr`` are zero. Wherever this document refers to the cycle of an
+APB read or write, it means the first cycle of its access phase.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -742,7 +749,7 @@ Commits
 
 Software writes the shadow group, then writes ``COMMIT_CTRL`` with
 ``REQUEST`` set. The request is armed in the cycle after the APB write
-completes and lands on one accepted sample:
+and lands on one accepted sample:
 
 * mode 0 (tag) on the first sample accepted in a cycle whose time count
   is at or after the 64-bit tag in ``TAG_HI`` and ``TAG_LO``,
@@ -763,7 +770,7 @@ pending from the request until it lands and in flight from its landing
 until its token leaves the output stage.
 
 The tag must be at least ``HDFE_TAG_LEAD`` (4) cycles ahead of the time
-count in the cycle the APB write completes: a tag equal to the time count
+count in the cycle of the APB write: a tag equal to the time count
 plus 4 is armed, a tag equal to the time count plus 3 or less is rejected.
 While a tag is armed, the time count must increase by exactly one every
 cycle. Any other step (a jump forward, a jump back or a hold) rejects the

@@ -125,7 +125,10 @@ module hdfe_apb_regs #(
   integer slot_read;
 
   // bus decode
-  wire apb_access = s_apb_psel & s_apb_penable;
+  // only the first cycle of an access acts, so a write, the TIME_HI latch and
+  // the engine select happen once although every access takes a wait state
+  reg ready_reg;
+  wire apb_access = s_apb_psel & s_apb_penable & ~ready_reg;
   wire apb_write = apb_access & s_apb_pwrite;
   wire apb_read = apb_access & ~s_apb_pwrite;
   wire [`HDFE_APB_ADDR_W-1:0] addr = {s_apb_paddr[`HDFE_APB_ADDR_W-1:2], 2'b00};
@@ -539,9 +542,25 @@ module hdfe_apb_regs #(
   wire sel_wr_error = eng_space ? eng_reg_wr_error :
       (ant_space ? ant_wr_error[ant_sel] : global_read_only);
 
-  assign s_apb_pready = 1'b1;
-  assign s_apb_prdata = apb_read ? sel_rdata : {DATA_W{1'b0}};
-  assign s_apb_pslverr = apb_access & (~sel_mapped | (wr_en & sel_wr_error));
+  reg [DATA_W-1:0] rdata_reg;
+  reg slverr_reg;
+
+  // response registers, presented in the second access cycle
+  always @(posedge clk) begin
+    if (~rst_n) begin
+      ready_reg  <= 1'b0;
+      rdata_reg  <= {DATA_W{1'b0}};
+      slverr_reg <= 1'b0;
+    end else begin
+      ready_reg  <= apb_access;
+      rdata_reg  <= apb_read ? sel_rdata : {DATA_W{1'b0}};
+      slverr_reg <= apb_access & (~sel_mapped | (wr_en & sel_wr_error));
+    end
+  end
+
+  assign s_apb_pready = ready_reg;
+  assign s_apb_prdata = rdata_reg;
+  assign s_apb_pslverr = slverr_reg;
 
   assign eng_reg_sel = apb_access & eng_space;
   assign eng_reg_write = s_apb_pwrite;

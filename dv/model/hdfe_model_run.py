@@ -120,7 +120,7 @@ def soft_reset_writes(result):
 def landing_index(request, event, antenna, tuser, accepted, start=0, latency=None):
     """Input sample on which a request lands, from the accepted-sample log.
 
-    The request is armed in the cycle after its write completes, so the
+    The request is armed in the cycle after its write takes effect, so the
     first candidate is the next sample the event's accepted count has not
     yet included. With the latency given, nothing lands while the forced
     token of the segment starting at `start` is in flight. That window

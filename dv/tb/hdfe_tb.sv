@@ -352,18 +352,27 @@ module hdfe_tb
   end
 
   // bus monitor: APB write log and the soft reset bits
+  // a write acts in the wait cycle before pready, so its log line carries the
+  // counts of that cycle, and SOFT_RESET (never refused) is followed there
   initial begin
     int quiet[NUM_ANT];
+    string write_head;
     soft_reset_value = '0;
+    write_head = "";
     foreach (quiet[a]) quiet[a] = 8;
     forever begin
       @(posedge clk);
-      if (apb_psel && apb_penable && apb_pready === 1'b1 && apb_pwrite) begin
-        log_event("apb_w", $sformatf(
-                  "0x%04h 0x%08h 0x%h %0d", apb_paddr, apb_pwdata, apb_pstrb, apb_pslverr));
-        if (apb_paddr == `HDFE_REG_SOFT_RESET && !apb_pslverr)
+      if (apb_psel && apb_penable && apb_pready !== 1'b1 && apb_pwrite) begin
+        write_head = event_head();
+        if (apb_paddr == `HDFE_REG_SOFT_RESET)
           for (int b = 0; b < 4; b++)
           if (apb_pstrb[b]) soft_reset_value[8*b+:8] = apb_pwdata[8*b+:8];
+      end
+      if (apb_psel && apb_penable && apb_pready === 1'b1 && apb_pwrite) begin
+        log_event("apb_w", $sformatf(
+                  "0x%04h 0x%08h 0x%h %0d", apb_paddr, apb_pwdata, apb_pstrb, apb_pslverr),
+                  write_head);
+        write_head = "";
       end
       if (!rst_n) soft_reset_value = '0;
       for (int a = 0; a < NUM_ANT; a++) begin
@@ -424,9 +433,13 @@ module hdfe_tb
     return $sformatf("acc=%s dac=%s", acc_text, dac_text);
   endfunction
 
-  function automatic void log_event(input string kind, input string text);
+  function automatic string event_head();
+    return $sformatf("%0d %016h %s", cycle, time_count, counts_text());
+  endfunction
+
+  function automatic void log_event(input string kind, input string text, input string head = "");
     if (events_fd != 0)
-      $fdisplay(events_fd, "%0d %016h %s %s %s", cycle, time_count, counts_text(), kind, text);
+      $fdisplay(events_fd, "%s %s %s", head == "" ? event_head() : head, kind, text);
   endfunction
 
   // stimulus helpers for the tests

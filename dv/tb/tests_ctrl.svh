@@ -402,15 +402,15 @@ task automatic ctrl_test_tag_lead();
     ctrl_commit_waits(ant, waits);
     ctrl_irq_clear();
     start = time_count + 64'd200;
-    tag   = start + 64'd2 + 64'(waits) + 64'(lead);
+    tag   = start + 64'd2 + 64'(lead);
     ctrl_tag(ant, tag);
     ctrl_shadow(ant, `HDFE_GRP_OUT_RAMP, 32'h80 + 32'(lead));
     ctrl_wait_time(start);
     ctrl_request(ant, `HDFE_MODE_TAG);
-    if (u_apb.done_time != tag - 64'(lead)) begin
+    if (u_apb.done_time - 64'(waits) != tag - 64'(lead)) begin
       fail($sformatf(
-           "harness: request completed at count 0x%0h, 0x%0h planned",
-           u_apb.done_time,
+           "harness: request written at count 0x%0h, 0x%0h planned",
+           u_apb.done_time - 64'(waits),
            tag - 64'(lead)
            ));
       continue;
@@ -606,15 +606,15 @@ task automatic ctrl_test_cancel();
   ctrl_request(ant, `HDFE_MODE_SAMPLE);
   fork
     ctrl_cancel(ant);
-    begin
-      wait_cycles(waits);
-      step(ant, 1);
-    end
+    step(ant, 1);
   join
   wait_acc(ant, src_quota[ant]);
-  if (accepted_time[ant] != u_apb.done_time)
+  if (accepted_time[ant] != u_apb.done_time - 64'(waits))
     fail($sformatf(
-         "harness: sample at count 0x%0h, cancel at 0x%0h", accepted_time[ant], u_apb.done_time));
+         "harness: sample at count 0x%0h, cancel at 0x%0h",
+         accepted_time[ant],
+         u_apb.done_time - 64'(waits)
+         ));
   ctrl_expect_epoch("cancel in the landing cycle", ant, epoch + 1);
   ctrl_expect("cancel in the landing cycle", ctrl_grp(ant, 1'b1, `HDFE_GRP_TRIM), 32'h1000_1000);
   stream(ant, 1'b1);
@@ -798,15 +798,15 @@ task automatic ctrl_test_irq();
   ctrl_request(ant, `HDFE_MODE_SAMPLE);
   fork
     apb_write(`HDFE_REG_IRQ_STATUS, 32'h1 << (`HDFE_IRQ_LANDED_LSB + ant));
-    begin
-      wait_cycles(waits);
-      step(ant, 1);
-    end
+    step(ant, 1);
   join
   wait_acc(ant, src_quota[ant]);
-  if (accepted_time[ant] != u_apb.done_time)
+  if (accepted_time[ant] != u_apb.done_time - 64'(waits))
     fail($sformatf(
-         "harness: sample at count 0x%0h, clear at 0x%0h", accepted_time[ant], u_apb.done_time));
+         "harness: sample at count 0x%0h, clear at 0x%0h",
+         accepted_time[ant],
+         u_apb.done_time - 64'(waits)
+         ));
   ctrl_expect_irq("landing and clear in one cycle", `HDFE_IRQ_LANDED_LSB + ant, 1'b1);
   stream(ant, 1'b1);
   ctrl_wait_idle("landing and clear", ant);

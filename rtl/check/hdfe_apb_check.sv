@@ -11,7 +11,9 @@ module hdfe_apb_check #(
     input logic [  DATA_W-1:0] pwdata,
     input logic [DATA_W/8-1:0] pstrb,
     input logic [         2:0] pprot,
-    input logic                pready
+    input logic                pready,
+    input logic [  DATA_W-1:0] prdata,
+    input logic                pslverr
 );
 
   wire setup = psel && !penable;
@@ -41,6 +43,27 @@ module hdfe_apb_check #(
     @(posedge clk) disable iff (!rst_n) access && !pready |=> access && pready;
   endproperty
 
+  // exactly one wait state, response quiet outside the ready cycle
+  property p_first_access_waits;
+    @(posedge clk) disable iff (!rst_n) access && $past(
+        setup
+    ) |-> !pready;
+  endproperty
+
+  property p_ready_in_access;
+    @(posedge clk) disable iff (!rst_n) pready |-> access && $past(
+        access && !pready
+    );
+  endproperty
+
+  property p_response_quiet;
+    @(posedge clk) disable iff (!rst_n) !pready |-> !pslverr && prdata == '0;
+  endproperty
+
+  property p_no_read_data_on_write;
+    @(posedge clk) disable iff (!rst_n) pready && pwrite |-> prdata == '0;
+  endproperty
+
   enable_after_setup :
   assert property (p_enable_after_setup)
   else $error("penable without a setup phase");
@@ -53,6 +76,18 @@ module hdfe_apb_check #(
   one_wait_state :
   assert property (p_one_wait_state)
   else $error("pready later than one wait state");
+  first_access_waits :
+  assert property (p_first_access_waits)
+  else $error("pready in the first access cycle");
+  ready_in_access :
+  assert property (p_ready_in_access)
+  else $error("pready outside the second access cycle");
+  response_quiet :
+  assert property (p_response_quiet)
+  else $error("prdata or pslverr set without pready");
+  no_read_data_on_write :
+  assert property (p_no_read_data_on_write)
+  else $error("prdata set on a write");
 
 endmodule
 
@@ -66,5 +101,7 @@ bind hdfe_apb_regs hdfe_apb_check u_apb_check (
     .pwdata (s_apb_pwdata),
     .pstrb  (s_apb_pstrb),
     .pprot  (s_apb_pprot),
-    .pready (s_apb_pready)
+    .pready (s_apb_pready),
+    .prdata (s_apb_prdata),
+    .pslverr(s_apb_pslverr)
 );

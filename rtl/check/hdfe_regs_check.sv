@@ -26,21 +26,27 @@ module hdfe_regs_check #(
     input logic                           irq
 );
 
+  logic apb_access;
   logic apb_write;
 
-  assign apb_write = s_apb_psel & s_apb_penable & s_apb_pwrite;
+  assign apb_access = s_apb_psel & s_apb_penable;
+  assign apb_write  = apb_access & s_apb_pwrite;
 
-  // bus
-  ready_always :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pready);
+  // bus, a write acts in the first access cycle and answers in the second
+  ready_after_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_access && !s_apb_pready |=> s_apb_pready);
+
+  ready_for_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pready |=> !s_apb_pready);
 
   error_in_access_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_apb_pslverr |-> s_apb_psel && s_apb_penable);
+      s_apb_pslverr |-> apb_access && s_apb_pready);
 
   requests_from_good_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (|req_valid) || (|req_cancel) |-> apb_write && !s_apb_pslverr);
+      (|req_valid) || (|req_cancel) |-> apb_write && !s_apb_pready ##1 !s_apb_pslverr);
 
   one_request_per_write :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({req_valid, req_cancel}));
