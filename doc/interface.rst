@@ -178,8 +178,8 @@ The register file is 32 bits wide on a 16-bit byte address. Accesses to
 an address that is not listed, to an antenna block beyond ``NUM_ANT``,
 writes to read-only registers and refused writes complete with
 ``pslverr`` high and change nothing. ``pstrb`` selects the bytes written,
-and a write with ``pstrb`` zero completes without error and changes
-nothing. ``pprot`` is ignored.
+and a write with ``pstrb`` zero to a writable register completes without
+error and changes nothing. ``pprot`` is ignored.
 
 Every access takes exactly one wait state. In the first cycle of the
 access phase ``pready`` is low and the access acts: a write takes effect,

@@ -1,21 +1,47 @@
 #!/usr/bin/env python3
 """Apply each mutant of the table to a copy of the tree and run its tests."""
-import concurrent.futures
+import argparse
 import os
 import pathlib
+import re
+import resource
+import shlex
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 HERE = ROOT / "dv" / "mutants"
 WORK = ROOT / "build" / "mutants"
-BUILD_FAILURES = ("Exiting due to", "Can't write file", "cannot run", "BuildError")
 
 # A hung simulation must end in a testbench watchdog well before this limit.
 # A run that reaches it is reported as a time-out, which fails the table.
 TIME_LIMIT = 1200
+
+# A fault can make a simulation allocate without end, which would bring the
+# out-of-memory killer onto other jobs, so every test has its address space capped.
+MEMORY_GB = 8
+
+# a top-level build compiles on several cores, so it holds more than one job slot
+TOP_WEIGHT = 2
+
+# each test runs in its own process group, which is killed if the runner stops
+RUNNING = set()
+
+BUILD_FAILURES = re.compile(
+    r"Exiting due to|Can't write file|BuildError|verilator build (\S+ )?failed|\*\*\* \[.*\] Error \d")
+WALL_CLOCK = re.compile(r"TimeoutExpired|timed out after|ERROR: run timed out")
+CHECKS = re.compile(
+    r"^\[?\d*\]?\s*(ERROR\b|%Error|%Fatal)|Assertion failed|watchdog|DIRECTED FAIL|"
+    r"time limit reached|mismatch")
+CRASHES = re.compile(
+    r"std::bad_alloc|Segmentation fault|core dumped|terminate called|returncode=-\d+|"
+    r"assert -\d+ == 0|MemoryError")
+BENCH_FAIL = re.compile(r"\bFAIL\b|TEST FAILED")
+SEE_LOG = re.compile(r"see (/\S+)")
 
 
 def read_table():
@@ -40,10 +66,24 @@ def read_list(name):
     return entries
 
 
-def tracked_files():
-    listing = subprocess.run(["git", "ls-files", "--cached", "--others", "--exclude-standard"],
-                             cwd=ROOT, capture_output=True, text=True, check=True).stdout
-    return [name for name in listing.splitlines() if not name.startswith("build/")]
+def source_tree():
+    """Tree the copies are made from, and its files.
+
+    HDFE_MUTANT_SOURCE=HEAD takes a commit instead of the work tree, so that
+    edits in progress elsewhere in the tree do not reach the mutants.
+    """
+    revision = os.environ.get("HDFE_MUTANT_SOURCE")
+    if not revision:
+        listing = subprocess.run(["git", "ls-files", "--cached", "--others", "--exclude-standard"],
+                                 cwd=ROOT, capture_output=True, text=True, check=True).stdout
+        return ROOT, [name for name in listing.splitlines() if not name.startswith("build/")]
+    tree = WORK / "source"
+    if tree.exists():
+        shutil.rmtree(tree)
+    tree.mkdir(parents=True)
+    archive = subprocess.run(["git", "archive", revision], cwd=ROOT, capture_output=True, check=True)
+    subprocess.run(["tar", "-x", "-C", str(tree)], input=archive.stdout, check=True)
+    return tree, [str(path.relative_to(tree)) for path in tree.rglob("*") if path.is_file()]
 
 
 def test_plan(row, unit_tests):
@@ -57,23 +97,37 @@ def test_plan(row, unit_tests):
 
 def top_level(plan):
     """True where a command builds the top-level testbench."""
-    return any(not pathlib.Path(entry.split()[0]).name.startswith("test_unit_") for entry in plan)
+    return any(not pathlib.Path(shlex.split(entry)[0]).name.startswith("test_unit_") for entry in plan)
 
 
-def make_copy(row, files):
+def line_state(row, tree):
+    """None where the row's line holds its old text, else the problem."""
+    path = tree / row["path"]
+    if not path.is_file():
+        return "file gone"
+    lines = [line.strip() for line in path.read_text().splitlines()]
+    if row["line"] <= len(lines) and lines[row["line"] - 1] == row["old"]:
+        return None
+    found = [str(number + 1) for number, line in enumerate(lines) if line == row["old"]]
+    if found:
+        return "old text now at line " + ", ".join(found)
+    return "old text not in file"
+
+
+def make_copy(row, tree, files):
     target = WORK / row["id"]
     if target.exists():
         shutil.rmtree(target)
     for name in files:
-        source = ROOT / name
+        source = tree / name
         if source.is_file():
             destination = target / name
             destination.parent.mkdir(parents=True, exist_ok=True)
             shutil.copy2(source, destination)
+    if line_state(row, target) is not None:
+        return None
     path = target / row["path"]
     lines = path.read_text().splitlines(keepends=True)
-    if row["line"] > len(lines) or lines[row["line"] - 1].strip() != row["old"]:
-        return None
     original = lines[row["line"] - 1]
     indent = original[: len(original) - len(original.lstrip())]
     lines[row["line"] - 1] = indent + row["new"] + "\n"
@@ -81,50 +135,183 @@ def make_copy(row, files):
     return target
 
 
-def builds(copy):
-    files = [line for line in (copy / "rtl" / "hdfe.f").read_text().split() if not line.startswith("+")]
-    result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                             "-Irtl/include", "--top-module", "hdfe_top"] + files,
-                            cwd=copy, capture_output=True, text=True)
-    return result.returncode == 0
+def shorten(text, copy, width=110):
+    text = text.replace(str(copy) + "/", "")
+    text = " ".join(text.split())
+    return text if len(text) <= width else text[: width - 3] + "..."
 
 
-def run_test(copy, entry):
-    command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider"] + entry.split()
+def failure_section(output):
+    """Report of the failing test: from the FAILURES or ERRORS banner to the summary."""
+    lines = output.splitlines()
+    start = next((k for k, line in enumerate(lines)
+                  if re.match(r"^=+ (FAILURES|ERRORS) =+$", line)), None)
+    if start is None:
+        return lines
+    end = next((k for k in range(start + 1, len(lines))
+                if re.match(r"^=+ .*short test summary info", lines[k])), len(lines))
+    return lines[start:end]
+
+
+def reported_lines(section, copy):
+    """Lines pytest reports for the failure, with any log file it names spliced in."""
+    found = []
+    for line in section:
+        if line.startswith("E ") or line == "E":
+            text = line[1:].strip()
+        elif line.startswith(("- ", "[")) or re.match(r"^(ERROR|%Error|%Fatal|TB|tb_)", line):
+            text = line.lstrip("- ").strip()
+        else:
+            continue
+        found.append(text)
+        for name in SEE_LOG.findall(text):
+            path = pathlib.Path(name.rstrip(".,)"))
+            if path.is_file() and copy in path.parents:
+                found += path.read_text(errors="replace").splitlines()
+    return found
+
+
+def classify(output, copy):
+    """Status of a failed pytest run and the check that ended it."""
+    section = failure_section(output)
+    lines = reported_lines(section, copy)
+    first = next((line for line in lines if line), "")
+    if any(BUILD_FAILURES.search(line) for line in lines):
+        return "no build", next(line for line in lines if "%Error" in line or BUILD_FAILURES.search(line))
+    # pytest.fail: a missing tool or file
+    if first.startswith("Failed:"):
+        return "not run", first
+    for line in lines:
+        message = re.sub(r"^AssertionError:\s*", "", line)
+        if WALL_CLOCK.search(message):
+            return "time-out", message
+        if CHECKS.search(message):
+            return "killed", message
+    # a simulator that died without a check, for example at the memory cap
+    crash = next((line for line in lines if CRASHES.search(line)), None)
+    if crash is not None:
+        return "crash", crash
+    bench = next((line for line in lines if BENCH_FAIL.search(line)), None)
+    if bench is not None:
+        return "killed", bench
+    if first.startswith("AssertionError") or first.startswith("assert "):
+        statement = next((line[1:].strip() for line in reversed(section) if line.startswith(">")), "")
+        message = re.sub(r"^AssertionError:\s*", "", first)
+        return "killed", f"test: {statement} -> {message}" if statement else f"test: {message}"
+    # an exception that is not a check, for example a log the test could not parse
+    return "no check", first
+
+
+def execute(command, cwd):
+    """Exit code, output and CPU seconds of a command and everything it waited for."""
+    process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, start_new_session=True)
+    RUNNING.add(process)
+    limit = int(float(os.environ.get("HDFE_MUTANT_MEMORY_GB", MEMORY_GB)) * 2**30)
     try:
-        result = subprocess.run(command, cwd=copy, capture_output=True, text=True, timeout=TIME_LIMIT)
-    except subprocess.TimeoutExpired:
-        return "time-out", ""
+        resource.prlimit(process.pid, resource.RLIMIT_AS, (limit, limit))
+    except ProcessLookupError:
+        pass
+    chunks = []
+    reader = threading.Thread(target=lambda: chunks.append(process.stdout.read()))
+    reader.start()
+    deadline = time.monotonic() + TIME_LIMIT
+    timed_out = False
+    try:
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.monotonic() > deadline:
+                timed_out = True
+                os.killpg(process.pid, signal.SIGKILL)
+                pid, status, usage = os.wait4(process.pid, 0)
+                break
+            time.sleep(0.5)
+    finally:
+        RUNNING.discard(process)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    reader.join()
+    return process.returncode, "".join(chunks), usage.ru_utime + usage.ru_stime, timed_out
+
+
+def run_test(copy, entry, top):
+    command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider",
+               f"--basetemp={copy / 'build' / 'pytest'}"] + shlex.split(entry)
+    # the top-level builds are the longest path, so unit runs yield to them
+    if not top:
+        command = ["nice", "-n", "5"] + command
+    (copy / "build").mkdir(exist_ok=True)
+    returncode, output, cpu, timed_out = execute(command, copy)
+    if timed_out:
+        output += f"\nmutant runner: {entry} stopped at the {TIME_LIMIT} s limit\n"
     with open(copy / "mutant.log", "a") as log:
-        log.write(result.stdout + result.stderr)
-    tail = result.stdout.strip().splitlines()[-1:] or [""]
-    if result.returncode == 0:
-        return "survived", tail[0]
-    # a test that failed because its own build failed has not caught the fault
-    if any(mark in result.stdout for mark in BUILD_FAILURES):
-        return "no build", tail[0]
-    if result.returncode == 1:
-        return "killed", tail[0]
-    return f"error {result.returncode}", tail[0]
+        log.write(f"$ {' '.join(command)}\n{output}\ncpu {cpu:.0f} s\n")
+    if returncode == 0:
+        return "survived", "", cpu
+    if timed_out:
+        return "time-out", f"runner limit of {TIME_LIMIT} s", cpu
+    if returncode != 1:
+        last = output.strip().splitlines()[-1] if output.strip() else ""
+        return f"error {returncode}", shorten(last, copy), cpu
+    status, check = classify(output, copy)
+    failed = re.search(r"^(FAILED|ERROR) (\S+)", output, re.M)
+    if failed:
+        check = f"{failed.group(2).split('::')[-1]}: {check}"
+    return status, shorten(check, copy), cpu
 
 
-def run(row, plan, files):
+def run(row, plan, tree, files):
     start = time.monotonic()
-    copy = make_copy(row, files)
+    copy = make_copy(row, tree, files)
     if copy is None:
-        return row, "line gone", "", 0.0
-    if not builds(copy):
-        return row, "no build", "", time.monotonic() - start
-    status, detail = "survived", ""
+        return dict(status="line gone", check="", test="", seconds=0.0, cpu=0.0)
+    status, check, test, cpu = "survived", "", "", 0.0
     for entry in plan:
-        status, detail = run_test(copy, entry)
+        status, check, used = run_test(copy, entry, top_level([entry]))
+        cpu += used
         if status != "survived":
-            detail = f"{entry}: {detail}"
+            test = entry
             break
-    return row, status, detail, time.monotonic() - start
+    return dict(status=status, check=check, test=test, seconds=time.monotonic() - start, cpu=cpu)
+
+
+class Slots:
+    """Job slots shared by the mutants, handed out in table order."""
+
+    def __init__(self, total):
+        self.free = total
+        self.lock = threading.Condition()
+
+    def take(self, count):
+        with self.lock:
+            while self.free < count:
+                self.lock.wait()
+            self.free -= count
+
+    def give(self, count):
+        with self.lock:
+            self.free += count
+            self.lock.notify_all()
+
+
+def stop(signum, frame):
+    for process in list(RUNNING):
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    sys.exit(128 + signum)
 
 
 def main():
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--check-lines", action="store_true",
+                        help="only check that every row's line still holds its old text")
+    options = parser.parse_args()
+
     rows = read_table()
     active = read_list("active_units.txt")
     waived = read_list("waivers.tsv")
@@ -134,40 +321,88 @@ def main():
         print(f"mutant waivers: {len(waived)}, at most two are allowed")
         return 1
     chosen = [row for row in rows if row["unit"] in active]
-    # HDFE_MUTANTS=M07,M24 runs only the named rows
-    only = os.environ.get("HDFE_MUTANTS")
-    if only:
-        chosen = [row for row in chosen if row["id"] in only.split(",")]
-    print(f"mutant table: {len(rows)} rows, {len(chosen)} in units whose own tests pass")
-    WORK.mkdir(parents=True, exist_ok=True)
-    files = tracked_files()
-    plans = {row["id"]: test_plan(row, unit_tests) for row in chosen}
 
-    # top-level builds take longest, so they start first
-    order = sorted(chosen, key=lambda row: not top_level(plans[row["id"]]))
-    workers = int(os.environ.get("HDFE_MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2)))
+    # HDFE_MUTANTS=M07,M24 runs only the named rows
+    only = [name for name in os.environ.get("HDFE_MUTANTS", "").split(",") if name]
+    if only:
+        unknown = [name for name in only if name not in {row["id"] for row in chosen}]
+        if unknown:
+            print(f"mutants not in the table or not in an active unit: {', '.join(unknown)}")
+            return 1
+        chosen = [row for row in chosen if row["id"] in only]
+    print(f"mutant table: {len(rows)} rows, {len(chosen)} chosen in units whose own tests pass")
+
+    WORK.mkdir(parents=True, exist_ok=True)
+    tree, files = source_tree()
+    moved = {row["id"]: line_state(row, tree) for row in chosen}
+    for row in chosen:
+        if moved[row["id"]]:
+            print(f"{row['id']}\t{row['path']}:{row['line']}\tline gone ({moved[row['id']]})")
+    if options.check_lines:
+        return 1 if any(moved.values()) else 0
+
+    plans = {row["id"]: test_plan(row, unit_tests) for row in chosen}
+    # HDFE_MUTANT_TEST tries the chosen rows on another test command instead
+    trial = os.environ.get("HDFE_MUTANT_TEST")
+    if trial:
+        plans = {row["id"]: [trial] for row in chosen}
+    jobs = max(1, int(os.environ.get("HDFE_MUTANT_JOBS", os.cpu_count() or 2)))
+
+    # top-level rows take longest, then rows expected to run their whole test
+    def rank(row):
+        expected_long = row["id"] in waived or row["id"] in known
+        return (not top_level(plans[row["id"]]), not expected_long)
+
+    slots = Slots(jobs)
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = [pool.submit(run, row, plans[row["id"]], files) for row in order]
-        for future in concurrent.futures.as_completed(futures):
-            row, status, detail, seconds = future.result()
-            results[row["id"]] = (row, status, detail, seconds)
+    threads = []
+    stage_start = time.monotonic()
+
+    def work(row, weight):
+        try:
+            results[row["id"]] = run(row, plans[row["id"]], tree, files)
+        except Exception as error:  # a runner fault must not pass as a result
+            results[row["id"]] = dict(status="runner error", check=str(error), test="", seconds=0.0,
+                                      cpu=0.0)
+        finally:
+            slots.give(weight)
+        result = results[row["id"]]
+        print(f"  {row['id']} {result['status']} after {result['seconds']:.0f} s", flush=True)
+
+    for row in sorted(chosen, key=rank):
+        weight = min(jobs, TOP_WEIGHT) if top_level(plans[row["id"]]) else 1
+        slots.take(weight)
+        thread = threading.Thread(target=work, args=(row, weight))
+        thread.start()
+        threads.append(thread)
+    for thread in threads:
+        thread.join()
+    stage_seconds = time.monotonic() - stage_start
 
     failures = 0
     killed = 0
+    table = ["id\tunit\tstatus\tseconds\tcpu\ttest\tcheck"]
     for row in chosen:
-        _, status, detail, seconds = results[row["id"]]
+        result = results[row["id"]]
+        status = result["status"]
         note = ""
         if status == "killed":
             killed += 1
         elif status == "survived" and row["id"] in waived:
-            note = f" (waived: {waived[row['id']]})"
+            note = " (waived)"
         elif status == "survived" and row["id"] in known:
-            note = f" (known issue: {known[row['id']]})"
+            note = " (known issue)"
         else:
             failures += 1
-        print(f"{row['id']}\t{row['unit']}\t{status}{note}\t{seconds:.0f} s\t{detail}")
-    print(f"mutants: {killed} passed, {failures} failed")
+        test = result["test"].split()[0] if result["test"] else ""
+        line = (f"{row['id']}\t{row['unit']}\t{status}{note}\t{result['seconds']:.0f}\t"
+                f"{result['cpu']:.0f}\t{pathlib.Path(test).name}\t{result['check']}")
+        table.append(line)
+    print("\n".join(table))
+    (WORK / "results.tsv").write_text("\n".join(table) + "\n")
+    cpu = sum(result["cpu"] for result in results.values())
+    print(f"mutants: {killed} killed, {failures} failed, {stage_seconds:.0f} s with {jobs} jobs, "
+          f"{cpu:.0f} CPU seconds")
     return 1 if failures else 0
 
 
