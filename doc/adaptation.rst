@@ -443,7 +443,7 @@ Ports
      - in
      - 7 ``NUM_COEF``
      - the antenna's coefficient table, coefficient c in bits 7 c + 6 to
-       7 c, stable while ``busy``
+       7 c, taken at ``start``
    * - ``epoch``, ``act_bank``
      - in
      - 32 ``NUM_ANT``, ``NUM_ANT``

@@ -93,6 +93,7 @@ module hdfe_lut_builder #(
   reg tag_bank_reg;
   reg [`HDFE_MU_W-1:0] mu_reg;
   reg [`HDFE_LIM_SAT_W-1:0] sat_limit_reg;
+  reg [NUM_COEF*MAP_W-1:0] coef_map_reg;
 
   always @(posedge clk) begin
     if (start) begin
@@ -101,6 +102,7 @@ module hdfe_lut_builder #(
       tag_bank_reg  <= tag_bank;
       mu_reg        <= mu;
       sat_limit_reg <= sat_limit;
+      coef_map_reg  <= coef_map;
     end
   end
 
@@ -212,37 +214,52 @@ module hdfe_lut_builder #(
   // coefficients of the LUT being evaluated, lowest first
   reg [3:0] lut_reg;
   reg [NUM_COEF-1:0] remaining_reg;
-  reg fresh_reg;
+  reg [5:0] pick_reg;
+  reg [2:0] pick_power_reg;
+  reg pick_any_reg;
   reg [NUM_COEF-1:0] match;
   reg [NUM_COEF-1:0] pending;
   reg [NUM_COEF-1:0] picked;
   reg [5:0] pick;
   reg [2:0] pick_power;
 
+  wire in_pick = cs_reg == CS_PICK;
+  wire stream_last = entry_reg == ENTRY_LAST;
+
+  // The first pick of a LUT is found while the power fill or the previous
+  // blend drains, so the matrix read in CS_PICK comes straight from flops.
+  wire seek = (cs_reg == CS_POW) | (cs_reg == CS_BLEND_DRAIN);
+  wire [3:0] seek_lut = (cs_reg == CS_POW) ? 4'd0 : lut_reg + 4'd1;
+
   always @* begin
     for (index = 0; index < NUM_COEF; index = index + 1) begin
-      match[index] = coef_map[index*MAP_W+:`HDFE_COEF_LUT_W] == lut_reg;
+      match[index] = coef_map_reg[index*MAP_W+:`HDFE_COEF_LUT_W] == seek_lut;
     end
-    pending = fresh_reg ? match : remaining_reg;
+    pending = seek ? match : remaining_reg;
     pick = 6'd0;
     pick_power = 3'd0;
     picked = {NUM_COEF{1'b0}};
     for (index = NUM_COEF - 1; index >= 0; index = index - 1) begin
       if (pending[index]) begin
         pick = index[5:0];
-        pick_power = coef_map[index*MAP_W+`HDFE_COEF_POW_LSB+:`HDFE_COEF_POW_W];
+        pick_power = coef_map_reg[index*MAP_W+`HDFE_COEF_POW_LSB+:`HDFE_COEF_POW_W];
         picked = {NUM_COEF{1'b0}};
         picked[index] = 1'b1;
       end
     end
   end
 
-  wire pick_any = |pending;
-  wire in_pick = cs_reg == CS_PICK;
-  wire stream_last = entry_reg == ENTRY_LAST;
+  always @(posedge clk) begin
+    if (seek || in_pick) begin
+      remaining_reg  <= pending & ~picked;
+      pick_reg       <= pick;
+      pick_power_reg <= pick_power;
+      pick_any_reg   <= |pending;
+    end
+  end
 
-  assign mat_re    = in_pick & pick_any & ~halt;
-  assign mat_raddr = `HDFE_MAT_COEF_BASE | {5'd0, pick};
+  assign mat_re    = in_pick & pick_any_reg & rst_n & ~abort;
+  assign mat_raddr = `HDFE_MAT_COEF_BASE | {5'd0, pick_reg};
 
   always @* begin
     iss_valid = ~halt & ((cs_reg == CS_TERM) | (cs_reg == CS_DIFF) | (cs_reg == CS_BLEND));
@@ -276,7 +293,7 @@ module hdfe_lut_builder #(
         CS_POW: begin
           if (pow_done) cs_reg <= CS_PICK;
         end
-        CS_PICK: cs_reg <= pick_any ? CS_LOAD : CS_LIVE;
+        CS_PICK: cs_reg <= pick_any_reg ? CS_LOAD : CS_LIVE;
         CS_LOAD: cs_reg <= CS_TERM;
         CS_TERM: begin
           if (stream_last) cs_reg <= CS_PICK;
@@ -309,19 +326,12 @@ module hdfe_lut_builder #(
   always @(posedge clk) begin
     if (start) begin
       lut_reg        <= 4'd0;
-      fresh_reg      <= 1'b1;
       have_terms_reg <= 1'b0;
     end else if (results_ready && lut_reg != LUT_LAST) begin
       lut_reg        <= lut_reg + 4'd1;
-      fresh_reg      <= 1'b1;
       have_terms_reg <= 1'b0;
-    end else if (in_pick) begin
-      fresh_reg <= 1'b0;
-      if (pick_any) begin
-        remaining_reg <= pending & ~picked;
-        power_reg     <= pick_power;
-      end
     end
+    if (in_pick && pick_any_reg) power_reg <= pick_power_reg;
     if (cs_reg == CS_LOAD) coef_reg <= mat_rdata;
     if (cs_reg == CS_TERM && stream_last) have_terms_reg <= 1'b1;
     if (cs_reg == CS_LOAD || cs_reg == CS_LIVE || cs_reg == CS_DIFF_DRAIN) begin
@@ -459,10 +469,17 @@ module hdfe_lut_builder #(
     end
   end
 
+  // Each port's valid is gated by the tag compare of its own antenna, which
+  // keeps the antenna select off the path from epoch to the port. A response
+  // error cannot stop a request here, because none is asked while one is
+  // outstanding.
+  wire asking = run_reg & ~outstanding_reg & ((ps_reg == PS_FETCH) | (ps_reg == PS_WRITE));
+
   genvar slot;
   generate
     for (slot = 0; slot < NUM_ANT; slot = slot + 1) begin : g_ant
-      assign m_lut_req_valid[slot] = req_valid & (ant_reg == slot);
+      wire slot_moved = (epoch[slot*32+:32] != tag_epoch_reg) | (act_bank[slot] != tag_bank_reg);
+      assign m_lut_req_valid[slot] = asking & (ant_reg == slot) & rst_n & ~abort & ~slot_moved;
       assign flip_req[slot] = flip_req_reg & (ant_reg == slot);
     end
   endgenerate

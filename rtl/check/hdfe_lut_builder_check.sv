@@ -12,6 +12,7 @@ module hdfe_lut_builder_check #(
     input logic               done,
     input logic [NUM_ANT-1:0] flip_req,
     input logic [NUM_ANT-1:0] req_valid,
+    input logic               request,
     input logic               req_accept,
     input logic               req_write,
     input logic               req_bank,
@@ -41,6 +42,10 @@ module hdfe_lut_builder_check #(
       req_valid
   ) && ((req_valid == '0) || req_valid[ant]))
   else $error("builder request to a port other than its antenna's");
+
+  port_valid_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_valid != '0) == request)
+  else $error("port request differs from the builder's own");
 
   one_request_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) (req_valid != '0) |-> !outstanding)
@@ -118,6 +123,7 @@ bind hdfe_lut_builder hdfe_lut_builder_check #(
     .done           (done_reg),
     .flip_req       (flip_req),
     .req_valid      (m_lut_req_valid),
+    .request        (req_valid),
     .req_accept     (req_accept),
     .req_write      (m_lut_req_write),
     .req_bank       (m_lut_req_addr[8]),

@@ -410,6 +410,13 @@ module tb_builder;
     if (started && claim_prev && !claim && release_cycle < 0) release_cycle = cycle - start_cycle;
   end
 
+  // the builder takes the coefficient table at the start, so it is churned afterwards
+  always @(posedge clk) begin
+    if (started) begin
+      for (int c = 0; c < NUM_COEF; c++) coef_map[c*MAP_W+:MAP_W] <= MAP_W'($urandom);
+    end
+  end
+
   task automatic pulse_start();
     start <= 1'b1;
     @(posedge clk);
