@@ -176,13 +176,13 @@ def entry_powers(scale):
 
 
 def to_entry(value):
-    """floor(V 16384 + 1/2) clamped; a NaN clamps as a positive value."""
+    """V 16384 rounded to the nearest integer, ties to even, clamped; a NaN clamps as a positive value."""
     if np.isnan(value):
         return 32767, True
     scaled = float(f_mul(value, F32(16384.0)))
     if np.isinf(scaled):
         return (32767 if scaled > 0 else -32768), True
-    level = int(np.floor(scaled + 0.5))
+    level = int(np.rint(scaled))
     clamped = min(max(level, -32768), 32767)
     return clamped, clamped != level
 

@@ -507,7 +507,7 @@ def built_steps(result):
 # five-iteration target
 
 
-def target_run(build, folder=None, iterations=ITERATIONS, runner=None):
+def target_loop(build, folder=None, iterations=ITERATIONS):
     """Five adaptation iterations per antenna: the default PA on antenna 0, the second on antenna 1."""
     ants = [0] if build == "large" else [0, 1]
     pa = {} if build == "large" else {1: "second"}
@@ -517,8 +517,22 @@ def target_run(build, folder=None, iterations=ITERATIONS, runner=None):
     # so two spare steps keep five updates per antenna
     steps = [Step() for _ in range((iterations + 1) * len(ants) + 2 * (len(ants) - 1))]
     folder = folder or OUT_DIR / f"target_{build}"
-    run = LoopRun(folder, build, ants, steps, pa=pa, dac_files=True)
-    return run.run(runner)
+    return LoopRun(folder, build, ants, steps, pa=pa, dac_files=True)
+
+
+def target_run(build, folder=None, iterations=ITERATIONS, runner=None):
+    return target_loop(build, folder, iterations).run(runner)
+
+
+def target_result(build, folder, saved, iterations=ITERATIONS):
+    """The result of a target run already made in folder, from its saved simulator status."""
+    run = target_loop(build, folder, iterations)
+    outdir = run.folder / "run"
+    files = {f"dac{ant}": outdir / f"dac{ant}.txt" for ant in run.ants}
+    files["events"] = outdir / "events.txt"
+    sim = hdfe_sim.SimResult(saved["passed"], saved["errors"], saved["returncode"], saved["log"],
+                             outdir, files)
+    return LoopResult(run, sim)
 
 
 def report(result):

@@ -2,16 +2,11 @@ import fcntl
 import json
 import os
 
-import pytest
-
 import hdfe_sim
 import measure_loop as ml
 
 START_LOW = -34.0
 START_HIGH = -30.0
-
-TIE_NOTE = ("the builder writes a value with V * 16384 exactly n + 1/2 as the even neighbour, where "
-            "doc/adaptation.rst gives floor(V * 16384 + 1/2); both target runs meet such a tie")
 
 
 def target(sim, build):
@@ -68,7 +63,6 @@ def test_loop_targets(sim, hdfe_build):
     assert not problems, "\n".join(problems)
 
 
-@pytest.mark.xfail(strict=True, reason=TIE_NOTE)
 def test_loop_builder_exact(sim, hdfe_build):
     """Every bank built in the target run equals the builder model of doc/adaptation.rst bit for bit."""
     result, (_, figures) = target(sim, hdfe_build)
