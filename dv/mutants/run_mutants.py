@@ -316,6 +316,7 @@ def main():
     active = read_list("active_units.txt")
     waived = read_list("waivers.tsv")
     known = read_list("known_survivors.tsv")
+    proven = read_list("proven.tsv")
     unit_tests = read_list("unit_tests.tsv")
     if len(waived) > 2:
         print(f"mutant waivers: {len(waived)}, at most two are allowed")
@@ -350,7 +351,7 @@ def main():
 
     # top-level rows take longest, then rows expected to run their whole test
     def rank(row):
-        expected_long = row["id"] in waived or row["id"] in known
+        expected_long = row["id"] in waived or row["id"] in known or row["id"] in proven
         return (not top_level(plans[row["id"]]), not expected_long)
 
     slots = Slots(jobs)
@@ -388,7 +389,9 @@ def main():
         note = ""
         if status == "killed":
             killed += 1
-        elif status == "survived" and row["id"] in waived:
+        elif status == "survived" and row["id"] in proven:
+            note = " (proved equivalent)"
+        elif status in ("survived", "crash") and row["id"] in waived:
             note = " (waived)"
         elif status == "survived" and row["id"] in known:
             note = " (known issue)"

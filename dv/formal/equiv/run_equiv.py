@@ -1,0 +1,197 @@
+#!/usr/bin/env python3
+"""Prove that the surviving mutants of the mutant table are equivalent to the RTL."""
+import argparse
+import json
+import os
+import pathlib
+import shutil
+import signal
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[3]
+HERE = ROOT / "dv" / "formal" / "equiv"
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+PROVEN = ROOT / "dv" / "mutants" / "proven.tsv"
+WORK = ROOT / "build" / "equiv"
+
+LARGE = {"NUM_ANT": 4, "NUM_LUT": 12, "NUM_COEF": 40, "NUM_LANES": 64}
+SMALL = {"NUM_ANT": 2, "NUM_LUT": 8, "NUM_COEF": 24, "NUM_LANES": 32}
+
+# A proof that runs past this limit is undecided, which fails the run.
+TIME_LIMIT = int(os.environ.get("HDFE_EQUIV_LIMIT", 1800))
+
+# Each row is proved on the unit named here, with the build parameters the
+# unit takes. The setup file of a row is <id>.eqy or <id>.sby in this folder.
+ROWS = {
+    "M22": dict(unit="hdfe_obs_sched", params=("NUM_ANT",), resets=("rst_n", "hw_rst_n")),
+    "M43": dict(unit="hdfe_align_fit", params=(), resets=("rst_n",)),
+    "M46": dict(unit="hdfe_align_fit", params=(), resets=("rst_n",)),
+    "M33": dict(unit="hdfe_align", params=(), resets=("rst_n",)),
+    "M41": dict(unit="hdfe_align", params=(), resets=("rst_n",)),
+}
+
+
+def proven_rows():
+    """Rows listed as proved in the mutant folder; every one is proved again."""
+    rows = []
+    for line in PROVEN.read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            rows.append(line.split("\t")[0])
+    return rows
+
+
+def read_row(ident):
+    for line in TABLE.read_text().splitlines():
+        fields = line.split("\t")
+        if fields[0] == ident:
+            return dict(id=ident, unit=fields[1], path=fields[2], line=int(fields[3]),
+                        old=fields[5], new=fields[6])
+    raise SystemExit(f"{ident}: not in {TABLE.relative_to(ROOT)}")
+
+
+def copy_rtl(target, row=None):
+    if target.exists():
+        shutil.rmtree(target)
+    shutil.copytree(ROOT / "rtl", target / "rtl")
+    if row is None:
+        return
+    path = target / row["path"]
+    lines = path.read_text().splitlines(keepends=True)
+    if row["line"] > len(lines) or lines[row["line"] - 1].strip() != row["old"]:
+        raise SystemExit(f"{row['id']}: line {row['line']} of {row['path']} no longer matches")
+    original = lines[row["line"] - 1]
+    indent = original[: len(original) - len(original.lstrip())]
+    lines[row["line"] - 1] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+
+
+def elaborate(tree, unit, params, name, out_dir):
+    """Read one copy of the RTL, flatten the unit and write it as one module."""
+    files = [line for line in (tree / "rtl" / "hdfe.f").read_text().split() if not line.startswith("+")]
+    overrides = " ".join(f"-chparam {key} {value}" for key, value in params.items())
+    script = "\n".join([
+        "read_verilog -defer -D SYNTHESIS -I rtl/include " + " ".join(files),
+        f"hierarchy -check -top {unit} {overrides}",
+        "proc",
+        "flatten",
+        "memory_map",
+        "opt_clean",
+        "check -assert",
+        f"rename {unit} {name}",
+        f"write_rtlil {out_dir / (name + '.il')}",
+        f"write_json {out_dir / (name + '.json')}",
+    ])
+    log = out_dir / f"{name}.log"
+    result = subprocess.run(["yosys", "-q", "-l", str(log), "-p", script], cwd=tree,
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        raise RuntimeError(f"elaboration of {name} failed, see {log}")
+    ports = json.loads((out_dir / f"{name}.json").read_text())["modules"][name]["ports"]
+    return {port: (info["direction"], len(info["bits"])) for port, info in ports.items()}
+
+
+def write_miter(ports, resets, out_dir):
+    """Same inputs to both copies, reset in the first cycle, every output equal after it."""
+    inputs = [(name, width) for name, (direction, width) in ports.items() if direction == "input"]
+    outputs = [(name, width) for name, (direction, width) in ports.items() if direction == "output"]
+    lines = ["module equiv_miter ("]
+    lines += [f"    input wire [{width - 1}:0] {name}," for name, width in inputs[:-1]]
+    lines += [f"    input wire [{inputs[-1][1] - 1}:0] {inputs[-1][0]}", ");", ""]
+    for name, width in outputs:
+        lines.append(f"  wire [{width - 1}:0] gold_{name};")
+        lines.append(f"  wire [{width - 1}:0] gate_{name};")
+    for side in ("gold", "gate"):
+        lines += ["", f"  {side}_unit u_{side} ("]
+        connections = [f"      .{name}({name})" for name, _ in inputs]
+        connections += [f"      .{name}({side}_{name})" for name, _ in outputs]
+        lines.append(",\n".join(connections))
+        lines.append("  );")
+    lines += ["", "  reg started = 1'b0;", "", "  always @(posedge clk) started <= 1'b1;", "",
+              "  always @(*) begin", "    if (!started) begin"]
+    lines += [f"      assume (!{name});" for name in resets]
+    lines += ["    end else begin"]
+    lines += [f"      assert (gold_{name} == gate_{name});" for name, _ in outputs]
+    lines += ["    end", "  end", "", "endmodule", ""]
+    (out_dir / "miter.sv").write_text("\n".join(lines))
+
+
+def builds(config):
+    if not config["params"]:
+        return [("any", {})]
+    return [(name, {key: values[key] for key in config["params"]})
+            for name, values in (("large", LARGE), ("small", SMALL))]
+
+
+def prove(ident, config, build, params):
+    row = read_row(ident)
+    setup = next((path for path in (HERE / f"{ident}.eqy", HERE / f"{ident}.sby") if path.exists()), None)
+    if setup is None:
+        return "undecided", f"no setup file for {ident}"
+    out_dir = WORK / ident / build
+    out_dir.mkdir(parents=True, exist_ok=True)
+    copy_rtl(WORK / ident / "gold", None)
+    copy_rtl(WORK / ident / "gate", row)
+    try:
+        ports = elaborate(WORK / ident / "gold", config["unit"], params, "gold_unit", out_dir)
+        gate_ports = elaborate(WORK / ident / "gate", config["unit"], params, "gate_unit", out_dir)
+    except RuntimeError as error:
+        return "undecided", str(error)
+    if ports != gate_ports:
+        return "counterexample", "the ports differ"
+    write_miter(ports, config["resets"], out_dir)
+    shutil.copy2(setup, out_dir / setup.name)
+    tool = "eqy" if setup.suffix == ".eqy" else "sby"
+    command = [tool, "-f", setup.name]
+    if tool == "eqy":
+        command[1:1] = ["-j", "2"]
+    # the solvers run in their own process group, so a time-out stops them all
+    with open(out_dir / f"{tool}.out", "w") as log:
+        process = subprocess.Popen(command, cwd=out_dir, stdout=log, stderr=subprocess.STDOUT,
+                                   text=True, start_new_session=True)
+        try:
+            returncode = process.wait(timeout=TIME_LIMIT)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "undecided", f"time-out after {TIME_LIMIT} s"
+    output = (out_dir / f"{tool}.out").read_text()
+    tail = [line for line in output.splitlines() if "DONE" in line]
+    status = tail[-1].split("DONE", 1)[1].strip() if tail else f"rc {returncode}"
+    if returncode == 0 and "PASS" in status:
+        return "proved", status
+    if "FAIL" in status:
+        return "counterexample", f"{status}, see {out_dir.relative_to(ROOT)}"
+    return "undecided", f"{status}, see {out_dir.relative_to(ROOT)}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("rows", nargs="*", help="row ids (the rows of proven.tsv)")
+    parser.add_argument("--unit", help="prove on this unit instead of the configured one")
+    args = parser.parse_args()
+    if args.unit:
+        for ident in args.rows:
+            ROWS[ident] = dict(ROWS[ident], unit=args.unit)
+    chosen = args.rows or proven_rows()
+    failures = 0
+    for ident in chosen:
+        if ident not in ROWS:
+            print(f"{ident}\tundecided\tno proof configured")
+            failures += 1
+            continue
+        config = ROWS[ident]
+        for build, params in builds(config):
+            start = time.monotonic()
+            result, detail = prove(ident, config, build, params)
+            seconds = time.monotonic() - start
+            if result != "proved":
+                failures += 1
+            print(f"{ident}\t{config['unit']}\t{build}\t{result}\t{seconds:.0f} s\t{detail}", flush=True)
+    print(f"equivalence: {len(chosen)} rows, {failures} failed")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
