@@ -22,13 +22,26 @@ export VERILOG_INCLUDE_DIRS = $(HDFE_ROOT)/rtl/include
 export VERILOG_TOP_PARAMS   = $(HDFE_UNIT_SIZES) $(HDFE_PARAMS_$(HDFE_UNIT))
 export SDC_FILE             = $(HDFE_ROOT)/syn/hdfe.sdc
 
+# A unit is flattened before mapping, so ABC runs once per unit instead of
+# once per uniquified module. The units below keep their hierarchy, because
+# ABC on the whole flattened unit does not finish within the time limit.
+HDFE_HIER_UNITS := hdfe_top hdfe_ne_accum hdfe_align hdfe_dpd_actuator
+HDFE_HIER := $(filter $(HDFE_HIER_UNITS),$(HDFE_UNIT))
+
+export SYNTH_HIERARCHICAL = $(if $(HDFE_HIER),1,0)
+
+# A hierarchical run skips FSM extraction in its second coarse pass. The
+# first pass has already extracted the FSMs, and a second extraction leaves
+# adders unconnected (hdfe_align peak_len_reg), so that Yosys crashes.
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS         = -noabc
+export SYNTH_ARGS         = -noabc $(if $(HDFE_HIER),-nofsm)
 export ADDER_MAP_FILE     =
 
-# A unit is flattened before mapping, so ABC runs once per unit instead of
-# once per uniquified module.
-export SYNTH_HIERARCHICAL = $(if $(filter hdfe_top,$(HDFE_UNIT)),1,0)
+# The actuator is mapped with ABC's area script, which needs 2.3 times less
+# time per lane than the speed script. A lane keeps 1.3 ns of slack either
+# way, but comes out about 1.4 times larger.
+HDFE_ABC_AREA_UNITS := hdfe_dpd_actuator
+export ABC_AREA = $(if $(filter $(HDFE_ABC_AREA_UNITS),$(HDFE_UNIT)),1,0)
 
 # The clip's square-root table is a 512 x 29 case statement, which Yosys
 # counts as a memory before mapping it to logic. The RAM wrappers keep every

@@ -19,7 +19,7 @@ read_sdc $::env(HDFE_SDC)
 # here, and the reset is left to the placed design.
 set reset_starts [get_ports rst_n]
 foreach pattern {*path_rst_n_reg* *engine_rst_n_reg*} {
-  set cells [get_cells -quiet $pattern]
+  set cells [get_cells -quiet -hierarchical $pattern]
   if {[llength $cells] > 0} {
     set reset_starts [concat $reset_starts $cells]
   }
