@@ -17,6 +17,12 @@ SYN_MACROS   = $(sort $(shell grep -ho 'fake\(ram7\|regfile\)_[0-9]*x[0-9]*' rtl
 SYN_JOBS    ?= 3
 SYN_LIMIT   ?= 30m
 
+# The alignment and actuator units run ABC once per module instance and need
+# longer. The accumulator does not finish within this limit either, so it
+# keeps the short one.
+SYN_LONG_UNITS ?= hdfe_align hdfe_dpd_actuator
+SYN_LONG_LIMIT ?= 60m
+
 # The full top does not fit this machine's memory and time, so every unit is
 # synthesized on its own at full size. Per-antenna units stand for one antenna.
 # The largest units are listed first so they start first.
@@ -39,7 +45,7 @@ lint-large lint-small: lint-%:
 	  $(RTL_SRC) $(shell cat $(CHECK_F))
 
 test:
-	python3 -m pytest -q -n auto --dist loadfile --durations=20 dv/tests
+	python3 -m pytest -q -n auto --dist loadgroup --durations=25 dv/tests
 
 elab:
 	mkdir -p $(BUILD)/elab
@@ -59,7 +65,7 @@ synth:
 # parallel make would start synthesis once for each.
 synth-%:
 	mkdir -p $(SYN_DIR)/log
-	timeout $(SYN_LIMIT) $(MAKE) -j 1 -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath $(SYN_DIR)/src/syn/config.mk) \
+	timeout $(if $(filter $*,$(SYN_LONG_UNITS)),$(SYN_LONG_LIMIT),$(SYN_LIMIT)) $(MAKE) -j 1 -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath $(SYN_DIR)/src/syn/config.mk) \
 	  HDFE_UNIT=$* WORK_HOME=$(SYN_WORK) synth > $(SYN_DIR)/log/$*.log 2>&1
 	HDFE_DESIGN=$* HDFE_NETLIST=$(SYN_WORK)/results/asap7/$*/base/1_2_yosys.v \
 	  HDFE_REPORTS=$(SYN_WORK)/reports/asap7/$*/base HDFE_SDC=$(SYN_DIR)/src/syn/hdfe.sdc \
@@ -68,6 +74,10 @@ synth-%:
 
 mutants:
 	python3 dv/mutants/run_mutants.py
+
+.PHONY: equiv
+equiv:
+	python3 dv/formal/equiv/run_equiv.py
 
 papr:
 	python3 dv/tests/measure_papr.py
@@ -82,7 +92,7 @@ aclr-loop:
 regs:
 	python3 sw/gen_regs.py
 
-ci: lint test elab mutants
+ci: lint test elab mutants equiv
 
 clean:
 	rm -rf $(BUILD)

@@ -25,8 +25,11 @@ def tb_files():
     return [TB_DIR / "hdfe_tb_pkg.sv", *models, TB_DIR / "hdfe_tb.sv"]
 
 
+# the same model as --binary, compiled by make below
 VERILATOR_FLAGS = [
-    "--binary",
+    "--cc",
+    "--exe",
+    "--main",
     "--timing",
     "--assert",
     "-Wno-fatal",
@@ -36,13 +39,26 @@ VERILATOR_FLAGS = [
     "unique",
     "-j",
     "0",
-    "--build-jobs",
-    "8",
-    "-CFLAGS",
-    "-O1",
     "--top-module",
     "hdfe_tb",
 ]
+
+# Model code is compiled at -O1 and run-once code (constructors, settling) at
+# -O0. The testbench's initial blocks become one coroutine of several MB, which
+# gcc takes many minutes to optimize on one core while the others idle, so a
+# file holding only initial blocks is compiled at -O0 with the -O0 precompiled
+# header. The rules are private, so the headers keep their own flags.
+OPT_RULES = """\
+OPT_FAST = -O1
+OPT_SLOW = -O0
+OPT_GLOBAL = -O1
+"""
+INITIAL_ONLY = """\
+{obj}: private OPT_FAST = -O0
+{obj}: private VK_PCH_I_FAST = $(VK_PCH_I_SLOW)
+{obj}: $(VK_PCH_H).slow.gch
+"""
+MAKE_JOBS = os.cpu_count() or 8
 
 RESP = {"OKAY": 0, "SLVERR": 2, "DECERR": 3}
 
@@ -96,7 +112,7 @@ def _read_list(path, incdirs, sources):
 
 def _digest(build, incdirs, sources):
     digest = hashlib.sha256()
-    digest.update(repr((build, BUILDS[build], VERILATOR_FLAGS)).encode())
+    digest.update(repr((build, BUILDS[build], VERILATOR_FLAGS, OPT_RULES, INITIAL_ONLY)).encode())
     files = list(sources) + tb_files() + sorted(TB_DIR.glob("*.svh"))
     for folder in incdirs:
         if folder.is_dir():
@@ -147,11 +163,30 @@ def _compile(build, digest, incdirs, sources, folder):
     log = folder / f"build_{digest}.log"
     with open(log, "w") as out:
         result = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+        if result.returncode == 0:
+            rules = scratch / "hdfe_opt.mk"
+            rules.write_text(OPT_RULES + "".join(INITIAL_ONLY.format(obj=name)
+                                                 for name in initial_only(scratch)))
+            out.flush()
+            result = subprocess.run(["make", "-C", str(scratch), "-f", "Vhdfe_tb.mk", "-f", rules.name,
+                                     "-j", str(MAKE_JOBS)], stdout=out, stderr=subprocess.STDOUT)
     if result.returncode != 0 or not (scratch / "Vhdfe_tb").exists():
         tail = "\n".join(log.read_text().splitlines()[-40:])
         raise BuildError(f"verilator build {build} failed, see {log}\n{tail}")
     shutil.rmtree(obj, ignore_errors=True)
     scratch.rename(obj)
+
+
+def initial_only(folder):
+    """Objects of generated files that define nothing but initial blocks."""
+    names = []
+    for path in sorted(folder.glob("Vhdfe_tb_*.cpp")):
+        if "__Slow" in path.name:
+            continue
+        functions = re.findall(r"^\S[^\n]*?(\w+)\([^\n]*\) \{$", path.read_text(), re.M)
+        if functions and all("___eval_initial__" in name for name in functions):
+            names.append(path.with_suffix(".o").name)
+    return names
 
 
 @dataclass
