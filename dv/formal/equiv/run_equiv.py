@@ -10,11 +10,13 @@ import subprocess
 import sys
 import time
 
+from step_induction import prove_invariant
+
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 HERE = ROOT / "dv" / "formal" / "equiv"
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 PROVEN = ROOT / "dv" / "mutants" / "proven.tsv"
-WORK = ROOT / "build" / "equiv"
+WORK = pathlib.Path(os.environ.get("HDFE_EQUIV_WORK", ROOT / "build" / "equiv"))
 
 LARGE = {"NUM_ANT": 4, "NUM_LUT": 12, "NUM_COEF": 40, "NUM_LANES": 64}
 SMALL = {"NUM_ANT": 2, "NUM_LUT": 8, "NUM_COEF": 24, "NUM_LANES": 32}
@@ -23,8 +25,12 @@ SMALL = {"NUM_ANT": 2, "NUM_LUT": 8, "NUM_COEF": 24, "NUM_LANES": 32}
 TIME_LIMIT = int(os.environ.get("HDFE_EQUIV_LIMIT", 1800))
 
 # Each row is proved on the unit named here, with the build parameters the
-# unit takes. The setup file of a row is <id>.eqy or <id>.sby in this folder.
+# unit takes. The setup file of a row is <id>.eqy, <id>.sby or <id>.inv in
+# this folder. An .inv file names the registers that may differ between the
+# copies and an invariant over them, proved by induction over one clock.
 ROWS = {
+    "M02": dict(unit="hdfe_tx_output", params=(), resets=("rst_n", "hw_rst_n")),
+    "M11": dict(unit="hdfe_cfr_excess", params=(), resets=("rst_n",)),
     "M22": dict(unit="hdfe_obs_sched", params=("NUM_ANT",), resets=("rst_n", "hw_rst_n")),
     "M43": dict(unit="hdfe_align_fit", params=(), resets=("rst_n",)),
     "M46": dict(unit="hdfe_align_fit", params=(), resets=("rst_n",)),
@@ -126,13 +132,20 @@ def builds(config):
 
 def prove(ident, config, build, params):
     row = read_row(ident)
-    setup = next((path for path in (HERE / f"{ident}.eqy", HERE / f"{ident}.sby") if path.exists()), None)
+    setup = next((path for path in (HERE / f"{ident}.eqy", HERE / f"{ident}.sby", HERE / f"{ident}.inv")
+                  if path.exists()), None)
     if setup is None:
         return "undecided", f"no setup file for {ident}"
     out_dir = WORK / ident / build
     out_dir.mkdir(parents=True, exist_ok=True)
     copy_rtl(WORK / ident / "gold", None)
     copy_rtl(WORK / ident / "gate", row)
+    if setup.suffix == ".inv":
+        shutil.copy2(setup, out_dir / setup.name)
+        try:
+            return prove_invariant(WORK / ident, config, params, setup, out_dir, TIME_LIMIT)
+        except RuntimeError as error:
+            return "undecided", str(error)
     try:
         ports = elaborate(WORK / ident / "gold", config["unit"], params, "gold_unit", out_dir)
         gate_ports = elaborate(WORK / ident / "gate", config["unit"], params, "gate_unit", out_dir)
