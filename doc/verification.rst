@@ -15,8 +15,9 @@ Running
 ``make test`` runs every unit and top-level test through pytest. ``make
 lint`` runs Verilator and slang on both builds, ``make elab`` reads the
 whole design into Yosys and checks for latches, combinational loops and
-undriven or multiply driven nets, and ``make mutants`` runs the mutant
-table. ``make papr`` measures the crest-factor target on the RTL output, and ``make aclr-loop`` the closed-loop targets.
+undriven or multiply driven nets, ``make mutants`` runs the mutant
+table, and ``make equiv`` repeats the equivalence proofs of surviving
+mutants. ``make papr`` measures the crest-factor target on the RTL output, and ``make aclr-loop`` the closed-loop targets.
 
 Testbench
 ---------
@@ -85,6 +86,13 @@ the unit against a calculation written from its document.
        the datapath units (start rules, every abort cause, bus refusals,
        the matrix window, cycle counts), and with real commit engines
        against an independent model of the iteration rules
+   * - register file
+     - ``dv/tests/test_unit_regs.py``: every word address of the APB space
+       read and written with full, random and zero strobes against a table
+       written from this document and ``hdfe_defs.vh``, reset values, byte
+       merges, the exact wait state, interrupt rules, commit requests and
+       their refusals, exactly one engine select per access, random mixed
+       traffic with gaps and a reset in mid-access, on both builds
    * - register header
      - ``dv/tests/test_regs_header.py``
 
@@ -238,42 +246,74 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` is a table of deliberate test bugs. Each row is
 a one-line fault that is applied to a copy of the RTL, never to the
-product, and run against the test named in the row. The lines were drawn
+product, and run against the unit test of its file and then the test
+named in the row, stopping at the first failure. The lines were drawn
 once with ``shuf`` from a fixed random source by
 ``dv/mutants/draw_mutants.py``, half in control logic, and each fault was
-picked from a fixed list of operators. A mutant is killed when its test
-fails, the cycle watchdog included. A build error or a wall-clock
-time-out is not a kill. ``dv/mutants/active_units.txt`` lists the units
-whose own tests pass, and only their rows run in CI. A survivor needs a
-new test or a proof of equivalence. At most two are waived, each with its
-reason in ``dv/mutants/waivers.tsv``, and a survivor without either stays
-in ``dv/mutants/known_survivors.tsv`` with its reason as a known issue.
+picked from a fixed list of operators. A mutant is killed only when a
+check of the testbench fires: an assertion, a compare against the model
+or the specification, a bound checker or the cycle watchdog. A build
+error, a crash, a wall-clock time-out or a failure that names no check is
+not a kill, and ``make mutants`` prints for every kill the test and the
+check that fired. ``dv/mutants/active_units.txt`` lists the units whose
+own tests pass, and only their rows run in CI. A survivor needs a new
+test or a proof of equivalence (``dv/mutants/proven.tsv``). At most two
+rows are waived, each with its reason in ``dv/mutants/waivers.tsv``, and
+a survivor without either stays in ``dv/mutants/known_survivors.tsv``
+with its reason as a known issue.
 
-.. list-table:: Mutant results, measured by ``make mutants``
+.. list-table:: Mutant results, measured by ``make mutants`` and ``make equiv``
    :header-rows: 1
 
    * - result
      - mutants
-   * - killed
-     - M01 to M30 (except those below) on the previous release's RTL, M31,
-       M32, M34 to M40, M42 and M44 on this release's RTL, and M45 by the
-       reset-value check of the engine status registers in
-       ``test_unit_adapt.py`` (added after its first run, which it
-       survived, and not re-run)
+   * - killed by a check
+     - M01, M03 to M10, M12, M13, M15, M17 to M20, M23 to M32, M34 to
+       M40, M42, M44, M45
+   * - survived, proved equivalent
+     - M02, M11, M22, M33, M43, M46
    * - waived
-     - M02 (seen only by the checker), M11 (equivalent by inspection)
+     - M21 (the fault makes a constant loop endless, so the simulator runs
+       out of memory at time zero and Yosys rejects the loop)
    * - surviving, listed as known issues
-     - M16, M22, M33, M41, M43, M46
+     - M16, M41
    * - removed because its line is gone
      - M14 (the LUT port's ready line gained the builder requester)
 
-The first 30 rows were drawn over the transmit path, the register file,
-the window and the observation units. They have not been re-run on this
-release's RTL, whose register file, observation, output and LUT port
-units changed. Rows M31 to M46 were drawn later, by
-the same script and seed, over the adaptation engine and protection units
-(16 rows, half in control logic). Where an edit moved a drawn line, its row
-follows the line to its new number.
+M07 fails at cycle 18 on the ingress sideband compare, and M24 ends in
+the output bench's cycle watchdog after 801,001 cycles with no pair
+taken, so neither depends on a wall-clock limit. M16 drives a second
+value onto the leaf of LUT 0 in lane 1. ``make lint`` and ``make elab``
+reject the mutated copy, but the mutant run does not run them, and in
+Verilator the original driver wins, so no simulation sees the fault.
+M41 is believed equivalent at ``hdfe_align``, but neither proof method
+below ends within its limit.
+
+Rows M01 to M30 were drawn over the transmit path, the register file,
+the window and the observation units, and rows M31 to M46 later, by the
+same script and seed, over the adaptation engine and protection units.
+Where an edit moved a drawn line, its row follows the line to its new
+number. The register file's rows run against its unit bench.
+
+Equivalence of surviving mutants
+--------------------------------
+
+``make equiv`` (``dv/formal/equiv/run_equiv.py``) proves every row of
+``dv/mutants/proven.tsv`` again and fails on a counterexample, an error
+or a time-out. A bounded pass is never accepted. A proof covers the unit
+of the row, or the smallest enclosing module whose ports see the change,
+at the large and small build parameters where the unit takes them. The
+original RTL and a mutated copy are each flattened with the Yosys Verilog
+frontend. Where only logic that no output depends on differs, eqy proves
+every matched partition with SAT. Otherwise a miter drives both copies
+with the same inputs, holds reset in the first cycle and compares every
+output from then on, and is proved with abc pdr or k-induction. Registers
+of the two copies with identical inputs are merged, so both start from
+the same power-up state. Rows M02 and M33 are proved by induction over
+one clock with an invariant (``<id>.inv``). Registers not named free
+share one value in both copies and must have equal next states, and the
+invariant must hold one reset clock after any shared power-up state and
+be kept, with equal outputs, by every clock.
 
 PA and observation models
 -------------------------

@@ -28,7 +28,7 @@ NUM_ANT = 2
 ENTRIES = 64
 LUT_SLOTS = 16
 COEF_WORDS = 64
-CYCLE_BUDGET = 12000
+CYCLE_BUDGET = 8000
 SMALLEST = np.float32(2.0 ** -126)
 
 
@@ -506,7 +506,7 @@ def test_builder_real_port(port_simulator, seed, bus):
     if bus:
         assert status["bus_sent"] > 100
     if num_lut == 12:
-        assert status["flip"] <= CYCLE_BUDGET
+        assert status["flip"] <= CYCLE_BUDGET + 2 * status["bus_answers"]
 
 
 @pytest.mark.parametrize("kind,offset", [(2, 1200), (3, 2000), (4, 2500), (0, 3000)],

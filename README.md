@@ -62,12 +62,13 @@ make test
 ```
 
 `make lint` runs Verilator and slang on both builds, `make elab` checks the
-elaborated design for latches, loops and driver faults, and `make mutants`
-runs the mutant table. `.ci/run` installs the Python packages in
-`dv/requirements.txt` and runs lint, test, elab and mutants. `make papr`,
+elaborated design for latches, loops and driver faults, `make mutants`
+runs the mutant table, and `make equiv` repeats the equivalence proofs of
+the mutants that survive. `.ci/run` installs the Python packages in
+`dv/requirements.txt` and runs lint, test, elab, mutants and equiv. `make papr`,
 `make aclr` and `make aclr-loop` measure the targets below, and `make
 synth` synthesizes with the OpenROAD flow and times the netlist with
-OpenSTA. Verilator, slang, Yosys, OpenSTA and the OpenROAD flow's ASAP7
+OpenSTA. Verilator, slang, Yosys, SymbiYosys, eqy, OpenSTA and the OpenROAD flow's ASAP7
 platform (for the macro views that `make elab` reads) must be on the
 machine.
 
@@ -102,8 +103,8 @@ machine.
   the live set, and a controller with evaluation, rollback and halts. The
   Gram matrix, cross vector and coefficients are readable through the AXI4
   window, and a matrix-only mode leaves the solve to software.
-- APB4 register file and a 128-bit AXI4 window with the ownership rules of
-  `doc/interface.rst`.
+- APB4 register file (every access takes exactly one wait state) and a
+  128-bit AXI4 window with the ownership rules of `doc/interface.rst`.
 
 ## Results
 
@@ -143,13 +144,15 @@ while any unit fails or does not finish.
 
 | unit | cells | area (um2) | worst setup slack (ps) | make target |
 | --- | --- | --- | --- | --- |
+| hdfe_dpd_actuator (kept hierarchy, ABC area script; 25 macros) | 501,844 | 65,811.0 | 406.1 | `make synth` |
+| hdfe_align (kept hierarchy) | 272,858 | 34,538.4 | 829.3 | `make synth` |
 | hdfe_cfr_stage | 125,005 | 19,466.9 | 812.9 | `make synth` |
 | hdfe_solver | 78,756 | 12,429.1 | 384.1 | `make synth` |
 | hdfe_obs_capture (24 capture macros) | 63,076 | 73,924.1 | 262.8 | `make synth` |
 | hdfe_tx_output | 54,507 | 7,036.7 | 56.2 | `make synth` |
 | hdfe_dpd_basis | 46,769 | 5,615.8 | 213.3 | `make synth` |
-| hdfe_apb_regs | 38,086 | 5,041.0 | -64.9 | `make synth` |
-| hdfe_lut_builder | 35,469 | 5,697.8 | -220.7 | `make synth` |
+| hdfe_apb_regs | 38,018 | 5,052.3 | 115.0 | `make synth` |
+| hdfe_lut_builder | 36,806 | 5,905.2 | 297.8 | `make synth` |
 | hdfe_polar_clip | 28,089 | 3,466.2 | 200.3 | `make synth` |
 | hdfe_hb_interp | 14,308 | 1,896.9 | 1,319.5 | `make synth` |
 | hdfe_axi_window | 12,270 | 1,675.8 | 368.6 | `make synth` |
@@ -165,9 +168,7 @@ while any unit fails or does not finish.
 | --- | --- |
 | No synthesis of the whole top has finished, and no layout has been run. | Synthesis of the whole large-build top ran for 92 minutes without finishing its gate mapping (692 uniquified modules), so the top has no cell, area or slack figure. `make synth` runs unit by unit instead. |
 | hdfe_ne_accum, hdfe_align and hdfe_dpd_actuator do not finish synthesis within `make synth`'s 30-minute limit per unit. | Flattened mapping of these units is too slow on this machine. They have no timing figure. |
-| hdfe_lut_builder fails setup by 220.7 ps and hdfe_apb_regs by 64.9 ps at 2,712 ps (`make synth`). | The builder's coefficient-table search runs combinationally from `coef_map` to the matrix read address (25 levels), and the register file's read data is a combinational decode of `paddr`, both between unit ports that the SDC gives 40% of the period on each side. Not fixed yet. |
 | `.ci/run` takes well over the half-hour aim. | Most of the time is Verilator builds of the two top-level testbenches, the closed-loop runs (about 9 minutes of simulation for the large build's five iterations) and mutants of units tested only at the top level, which rebuild the whole testbench. On this machine, with other jobs running, `make test` took 61 minutes for 633 tests. The whole `.ci/run` was not timed for this release. |
-| The LUT builder rounds exact ties to even, where `doc/adaptation.rst` says half up. | `test_loop_targets.py::test_loop_builder_exact` fails on such ties and is marked as an expected failure. Ties are frequent at damping 0.5, where half up biases entries upward. |
 | The reset values of `ADAPT_PIVOT` (1e-5) and `ADAPT_MARGIN` (1.25) do not suit the closed loop. | With the 40- and 24-coefficient tables real OFDM captures have scaled pivots of 1.5e-6 to 9e-6, so every capture is refused at the reset value, and near convergence the error power is close to the alignment floor, so 1.25 rolls back good updates. The closed-loop tests program 1e-7 and 4.0. At 1e-7 some first captures are still refused. |
 | The FP32 condition check is unreliable near a condition number of 6e7, which real captures reach. | The solver's stated accuracy bound (1e-6 times the condition number) is met but says little there. Refused captures are retried by the tests. |
 | The alignment error power has a floor near -43 dB, and `test_eng_align.py::test_align_err` fails its bound at fractional delays with white noise. | The 2,048-sample correlation and parabolic fit give the fractional lag to about 0.025 samples, and the cubic interpolator attenuates white noise, so `ALIGN_ERR` reads 1.3 to 1.8 dB under the noise ratio that `doc/alignment.rst` states. The test is marked as an expected failure. A peak at lag -32 or 31 gets a fraction of zero. |
@@ -181,6 +182,6 @@ while any unit fails or does not finish.
 | The write mask of the 1R1W macro is tied high. | The PDK does not state its polarity or the read-during-write behaviour. |
 | The LUT bus port serves one request at a time, about 8 cycles a 16-byte write. | Loading is not throughput-critical. |
 | The DR-1 tests keep the bus busy through a token's flight but do not write in every single cycle. | The window refuses LUT beats at about 16 beats in 38 cycles. |
-| Mutants M16, M22, M33, M41, M43 and M46 survive their tests. | Each is believed equivalent (a loop one step past its end, or a reset value or flag that no port can see), but no equivalence proof has been run. They are listed in `dv/mutants/known_survivors.tsv` and do not fail `make mutants`. M02 and M11 are waived with their reasons in `dv/mutants/waivers.tsv`. |
+| Mutants M16 and M41 survive their tests. | M16 drives a second value onto a used net of the actuator. `make lint` and `make elab` reject the mutated copy, but in Verilator the original driver wins, so no simulation can see it. M41 is believed equivalent at `hdfe_align`, but neither abc pdr (900 s) nor the one-clock induction (600 s) decided it. Both are listed in `dv/mutants/known_survivors.tsv` and do not fail `make mutants`. M02, M11, M22, M33, M43 and M46 are proved equivalent by `make equiv`. M21 is waived, because the fault makes a constant loop endless, so no simulation can run it. |
 | Only 16 mutant rows were drawn for the engine and protection units. | Their 8,700 lines would warrant about 32 at the density of the first table. The draw was held at 16 to keep the mutant run inside the CI time. |
-| Coverage and formal targets are not in CI. | Not built yet. |
+| Coverage and formal property targets are not in CI. | Not built yet. Only the equivalence proofs of surviving mutants run in CI. |
