@@ -18,9 +18,9 @@ SYN_JOBS    ?= 3
 SYN_LIMIT   ?= 30m
 
 # The alignment and actuator units run ABC once per module instance and need
-# longer. The accumulator does not finish within this limit either, so it
-# keeps the short one.
-SYN_LONG_UNITS ?= hdfe_align hdfe_dpd_actuator
+# longer. The accumulator spends 29 minutes before it reaches its grid, most
+# of it mapping the basis.
+SYN_LONG_UNITS ?= hdfe_align hdfe_dpd_actuator hdfe_ne_accum
 SYN_LONG_LIMIT ?= 60m
 
 # The full top does not fit this machine's memory and time, so every unit is

@@ -30,6 +30,12 @@ HDFE_HIER := $(filter $(HDFE_HIER_UNITS),$(HDFE_UNIT))
 
 export SYNTH_HIERARCHICAL = $(if $(HDFE_HIER),1,0)
 
+# The frontend builds one module per distinct instance body, so ABC maps the
+# accumulator's 68 lanes and 80 basis multipliers once each.
+HDFE_SHARED_UNITS := hdfe_ne_accum
+
+export SYNTH_SLANG_ARGS = $(if $(filter $(HDFE_SHARED_UNITS),$(HDFE_UNIT)),--disable-instance-caching=false)
+
 # A hierarchical run skips FSM extraction in its second coarse pass. The
 # first pass has already extracted the FSMs, and a second extraction leaves
 # adders unconnected (hdfe_align peak_len_reg), so that Yosys crashes.
