@@ -238,8 +238,8 @@ are read back over the window where the specification allows a read.
        one within one APB poll period (four cycles) after the landing
        cycle taken from the event log
 
-The APB master reads at most one register every two cycles, so the last
-test bounds the change to a window of four cycles instead of one cycle.
+An APB read takes three cycles with its wait state, so the last test
+bounds the change to a window of four cycles instead of one cycle.
 
 Mutants
 -------

@@ -273,7 +273,7 @@ def test_dir_active_group_at_landing(sim):
         landing_cycle = accepted[index][1] - (time - cycle)
         if request["mode"] == regs.MODE_TAG and accepted[index][1] < tag:
             problems.append(f"tag commit landed at time {accepted[index][1]:x} before the tag {tag:x}")
-        # the poll reads every two or three cycles, so the new value must be
+        # a poll read takes three cycles, so the new value must be
         # seen after the landing cycle and at most one read period later
         if not landing_cycle < cycle <= landing_cycle + 4:
             problems.append(f"{label}: landed in cycle {landing_cycle}, active group seen new in cycle {cycle}")

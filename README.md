@@ -138,12 +138,18 @@ The whole large-build top did not finish synthesis on this machine, so
 parameters, per-antenna units once) from one `syn/config.mk` and
 `syn/hdfe.sdc` with the OpenROAD flow's synthesis for ASAP7, and times
 each netlist with OpenSTA at the slow corner against 2,712 ps, data pins
-only, before placement. Unit ports that are not stream ports get 40% of
-the period as input and output delay. `make synth` exits with an error
-while any unit fails or does not finish.
+only, before placement. Bus ports get 40% of the period as input and
+output delay, and stream, reset and timing ports 20%. `make synth` exits
+with an error while any unit fails or does not finish. Every unit of this
+release meets 2,712 ps. The figures below come from `make synth` runs of
+one to three units at a time on this release's RTL (`SYN_UNITS`), and
+the whole `make synth` has not been run in one go since the last RTL
+change, so its wall time is not measured. The three largest units alone
+took 28, 33 and 54 minutes.
 
 | unit | cells | area (um2) | worst setup slack (ps) | make target |
 | --- | --- | --- | --- | --- |
+| hdfe_ne_accum (kept hierarchy, 68 lanes mapped once) | 1,209,841 | 148,386.6 | 82.5 | `make synth` |
 | hdfe_dpd_actuator (kept hierarchy, ABC area script; 25 macros) | 501,844 | 65,811.0 | 406.1 | `make synth` |
 | hdfe_align (kept hierarchy) | 272,858 | 34,538.4 | 829.3 | `make synth` |
 | hdfe_cfr_stage | 125,005 | 19,466.9 | 812.9 | `make synth` |
@@ -160,14 +166,14 @@ while any unit fails or does not finish.
 | hdfe_obs_sched | 6,320 | 734.3 | 117.7 | `make synth` |
 | hdfe_commit_engine | 1,736 | 258.0 | 214.4 | `make synth` |
 | hdfe_tx_ingress | 778 | 111.8 | 412.5 | `make synth` |
-| hdfe_ne_accum, hdfe_align, hdfe_dpd_actuator | not finished in 30 minutes each | | | `make synth` |
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
 | No synthesis of the whole top has finished, and no layout has been run. | Synthesis of the whole large-build top ran for 92 minutes without finishing its gate mapping (692 uniquified modules), so the top has no cell, area or slack figure. `make synth` runs unit by unit instead. |
-| hdfe_ne_accum, hdfe_align and hdfe_dpd_actuator do not finish synthesis within `make synth`'s 30-minute limit per unit. | Flattened mapping of these units is too slow on this machine. They have no timing figure. |
+| Synthesis of the accumulator, the alignment unit and the actuator takes 28 to 54 minutes each on this machine, close to `make synth`'s 60-minute limit for them. | Flattened, ABC does not finish them. Kept hierarchical, the actuator is mapped with ABC's area script, which makes its lanes about 1.4 times larger. Most of the accumulator's time is ABC on the basis unit, whose window picks elaborate to wide shifters. |
+| Before placement the accumulator's worst path has 82.5 ps of slack, and 7,002 endpoints lie within 10% of the period. | The write-state decode drives all 68 lanes' accumulator registers, and buffers only come with placement. |
 | `.ci/run` takes well over the half-hour aim. | Most of the time is Verilator builds of the two top-level testbenches, the closed-loop runs (about 9 minutes of simulation for the large build's five iterations) and mutants of units tested only at the top level, which rebuild the whole testbench. On this machine, with other jobs running, `make test` took 61 minutes for 633 tests. The whole `.ci/run` was not timed for this release. |
 | The reset values of `ADAPT_PIVOT` (1e-5) and `ADAPT_MARGIN` (1.25) do not suit the closed loop. | With the 40- and 24-coefficient tables real OFDM captures have scaled pivots of 1.5e-6 to 9e-6, so every capture is refused at the reset value, and near convergence the error power is close to the alignment floor, so 1.25 rolls back good updates. The closed-loop tests program 1e-7 and 4.0. At 1e-7 some first captures are still refused. |
 | The FP32 condition check is unreliable near a condition number of 6e7, which real captures reach. | The solver's stated accuracy bound (1e-6 times the condition number) is met but says little there. Refused captures are retried by the tests. |
