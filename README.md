@@ -113,8 +113,8 @@ machine.
 | PAPR at 0.01% of the CCDF, 100 MHz 256-QAM OFDM, RTL output | 7.5 dB or less | 7.34 dB | `make papr` |
 | EVM after CFR, same signal | 3.5% or less | 2.77% | `make papr` |
 | ACLR of the testbench PA, uncorrected | near -32 dBc | -32.0 dBc | `make aclr` |
-| ACLR at the PA output after five adaptation iterations, large build, antenna 0 | better than -45 dBc | -58.5 dBc (from -32.4) | `make aclr-loop` |
-| same, small build, antenna 0 and antenna 1 (second PA model) | better than -45 dBc | -57.9 and -57.2 dBc | `make aclr-loop` |
+| ACLR at the PA output after five adaptation iterations, large build, antenna 0 | better than -45 dBc | -58.6 dBc (from -32.4) | `make aclr-loop` |
+| same, small build, antenna 0 and antenna 1 (second PA model) | better than -45 dBc | -58.1 and -58.1 dBc (from -32.4 and -33.6) | `make aclr-loop` |
 | end of capture to flip request (`ADAPT_LAT_MAX`), large build, K = 40 | under 368,640 cycles | 276,871 | `make aclr-loop` |
 | same, small build, K = 24 | under 368,640 cycles | 203,020 | `make aclr-loop` |
 | accumulation, large build (`ENG_ACC_CYC`, 13 passes) | about 210,000 cycles | 212,834 | `make test` (`test_eng_accum.py`) |
@@ -123,10 +123,11 @@ machine.
 
 PAPR and EVM are measured at the 737.28 Msps DAC output of the large
 build, on one slot of 14 symbols, and the RTL output matches the model
-bit for bit. The closed-loop figures were measured by the script of
-`make aclr-loop` on a build of the engine taken shortly before its last
-wiring changes, and `test_loop_targets.py` checks the same targets on
-every `make test`. They come from the RTL DAC beats of the running loop, put through the NumPy twin of the testbench PA, on the
+bit for bit. The closed-loop figures were measured by `make aclr-loop`
+on this release's RTL, and `test_loop_targets.py` checks the same targets
+on every `make test`, together with every built LUT bank bit for bit
+against the builder model. They come from the RTL DAC beats of the
+running loop, put through the NumPy twin of the testbench PA, on the
 256-QAM signal after a 50 MHz channel filter (the unfiltered test signal
 itself leaks -41.6 dBc into the adjacent channel). The loop programs
 `ADAPT_PIVOT` 1e-7 and `ADAPT_MARGIN` 4.0 and the coefficient tables
