@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Prove that the surviving mutants of the mutant table are equivalent to the RTL."""
 import argparse
+import concurrent.futures
 import json
 import os
 import pathlib
@@ -188,20 +189,32 @@ def main():
         for ident in args.rows:
             ROWS[ident] = dict(ROWS[ident], unit=args.unit)
     chosen = args.rows or proven_rows()
-    failures = 0
-    for ident in chosen:
+
+    # rows run side by side, the builds of one row one after the other
+    def run_row(ident):
         if ident not in ROWS:
-            print(f"{ident}\tundecided\tno proof configured")
-            failures += 1
-            continue
+            return [(False, f"{ident}\tundecided\tno proof configured")]
         config = ROWS[ident]
+        lines = []
         for build, params in builds(config):
             start = time.monotonic()
-            result, detail = prove(ident, config, build, params)
+            try:
+                result, detail = prove(ident, config, build, params)
+            except Exception as error:  # a runner fault must not pass as a proof
+                result, detail = "error", str(error)
             seconds = time.monotonic() - start
-            if result != "proved":
-                failures += 1
-            print(f"{ident}\t{config['unit']}\t{build}\t{result}\t{seconds:.0f} s\t{detail}", flush=True)
+            lines.append((result == "proved",
+                          f"{ident}\t{config['unit']}\t{build}\t{result}\t{seconds:.0f} s\t{detail}"))
+        return lines
+
+    jobs = max(1, int(os.environ.get("HDFE_EQUIV_JOBS", 4)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        outcomes = list(pool.map(run_row, chosen))
+    failures = 0
+    for lines in outcomes:
+        for proved, line in lines:
+            failures += 0 if proved else 1
+            print(line, flush=True)
     print(f"equivalence: {len(chosen)} rows, {failures} failed")
     return 1 if failures else 0
 
