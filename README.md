@@ -186,6 +186,7 @@ took 28, 33 and 54 minutes.
 | If no sample is ever accepted after a build, the builder keeps its claim and later builds wait. | The claim ends when the actuator shows the written bank, which needs samples. |
 | Matrix window reads sustain one beat every two cycles. | The matrix memory's read port is shared with the engine. |
 | The slot label queue assumes slots longer than 150 input samples. | A shorter slot overflows the four-entry queue and shifts labels, and nothing reports it. |
+| A few register behaviours are not specified in `doc/interface.rst`. | The read value of `COMMIT_CTRL` with nothing pending, a `COMMIT_CTRL` write that strobes byte 1 without byte 0, the interrupt bits of a request refused for two reasons at once, and the unlisted bits of the settings group words, which are stored and read back. `test_unit_regs.py` accepts either outcome there and checks that nothing else changes. |
 | The write mask of the 1R1W macro is tied high. | The PDK does not state its polarity or the read-during-write behaviour. |
 | The LUT bus port serves one request at a time, about 8 cycles a 16-byte write. | Loading is not throughput-critical. |
 | The DR-1 tests keep the bus busy through a token's flight but do not write in every single cycle. | The window refuses LUT beats at about 16 beats in 38 cycles. |
