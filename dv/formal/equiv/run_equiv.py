@@ -2,7 +2,6 @@
 """Prove that the surviving mutants of the mutant table are equivalent to the RTL."""
 import argparse
 import concurrent.futures
-import json
 import os
 import pathlib
 import shutil
@@ -11,7 +10,7 @@ import subprocess
 import sys
 import time
 
-from step_induction import prove_invariant
+from step_induction import flatten_commands, prove_invariant, run_yosys
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 HERE = ROOT / "dv" / "formal" / "equiv"
@@ -76,26 +75,11 @@ def copy_rtl(target, row=None):
 
 def elaborate(tree, unit, params, name, out_dir):
     """Read one copy of the RTL, flatten the unit and write it as one module."""
-    files = [line for line in (tree / "rtl" / "hdfe.f").read_text().split() if not line.startswith("+")]
-    overrides = " ".join(f"-chparam {key} {value}" for key, value in params.items())
-    script = "\n".join([
-        "read_verilog -defer -D SYNTHESIS -I rtl/include " + " ".join(files),
-        f"hierarchy -check -top {unit} {overrides}",
-        "proc",
-        "flatten",
-        "memory_map",
-        "opt_clean",
-        "check -assert",
+    ports = run_yosys(tree, flatten_commands(tree, unit, params) + [
         f"rename {unit} {name}",
         f"write_rtlil {out_dir / (name + '.il')}",
         f"write_json {out_dir / (name + '.json')}",
-    ])
-    log = out_dir / f"{name}.log"
-    result = subprocess.run(["yosys", "-q", "-l", str(log), "-p", script], cwd=tree,
-                            capture_output=True, text=True)
-    if result.returncode != 0:
-        raise RuntimeError(f"elaboration of {name} failed, see {log}")
-    ports = json.loads((out_dir / f"{name}.json").read_text())["modules"][name]["ports"]
+    ], name, out_dir)
     return {port: (info["direction"], len(info["bits"])) for port, info in ports.items()}
 
 

@@ -13,11 +13,11 @@ def escape(name):
     return name if name.replace("_", "a").isalnum() else "\\" + name + " "
 
 
-def elaborate_step(tree, unit, params, name, out_dir):
-    """Flatten the unit and turn every register into a current-state input and a next-state output."""
+def flatten_commands(tree, unit, params):
+    """Yosys commands that read one copy of the RTL and flatten the unit."""
     files = [line for line in (tree / "rtl" / "hdfe.f").read_text().split() if not line.startswith("+")]
     overrides = " ".join(f"-chparam {key} {value}" for key, value in params.items())
-    script = "\n".join([
+    return [
         "read_verilog -defer -D SYNTHESIS -I rtl/include " + " ".join(files),
         f"hierarchy -check -top {unit} {overrides}",
         "proc",
@@ -25,6 +25,22 @@ def elaborate_step(tree, unit, params, name, out_dir):
         "memory_map",
         "opt_clean",
         "check -assert",
+    ]
+
+
+def run_yosys(tree, commands, name, out_dir):
+    """Runs the commands on the copy and returns the ports of the written module."""
+    log = out_dir / f"{name}.log"
+    result = subprocess.run(["yosys", "-q", "-l", str(log), "-p", "\n".join(commands)], cwd=tree,
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        raise RuntimeError(f"elaboration of {name} failed, see {log}")
+    return json.loads((out_dir / f"{name}.json").read_text())["modules"][name]["ports"]
+
+
+def elaborate_step(tree, unit, params, name, out_dir):
+    """Flatten the unit and turn every register into a current-state input and a next-state output."""
+    ports = run_yosys(tree, flatten_commands(tree, unit, params) + [
         "dffunmap",
         "select -assert-none t:* t:$* %d",
         "select -assert-none t:$ff t:$*dff* %u t:$*dlatch* %u t:$*sr* %u t:$mem* %u t:$_* %u t:$dff %d",
@@ -35,13 +51,7 @@ def elaborate_step(tree, unit, params, name, out_dir):
         f"rename {unit} {name}",
         f"write_json {out_dir / (name + '.json')}",
         f"write_rtlil {out_dir / (name + '.il')}",
-    ])
-    log = out_dir / f"{name}.log"
-    result = subprocess.run(["yosys", "-q", "-l", str(log), "-p", script], cwd=tree,
-                            capture_output=True, text=True)
-    if result.returncode != 0:
-        raise RuntimeError(f"elaboration of {name} failed, see {log}")
-    ports = json.loads((out_dir / f"{name}.json").read_text())["modules"][name]["ports"]
+    ], name, out_dir)
     clock = ports["clk"]["bits"]
     inputs, outputs, nexts = {}, {}, {}
     for port, info in ports.items():
