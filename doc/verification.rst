@@ -392,9 +392,8 @@ measured as above. The small build gives antenna 1 a second PA model.
 ``ADAPT_LAT_MAX`` is read after the run. ``test_loop_targets.py`` runs the
 same loop in ``make test``, checks the ACLR and latency targets, checks
 each solve against ``numpy.linalg.lstsq`` of the captured basis, and
-compares the LUT contents that the builder writes with the model's. The
-figures below were measured on a build of the engine taken shortly before
-its last wiring changes. The test has checked the targets since.
+compares the LUT contents that the builder writes with the model's bit
+for bit. The figures below were measured on this release's RTL.
 
 .. list-table:: Closed loop, measured by ``make aclr-loop``
    :header-rows: 1
@@ -404,14 +403,14 @@ its last wiring changes. The test has checked the targets since.
      - after updates 1 to 5
      - ``ADAPT_LAT_MAX``
    * - large build, antenna 0
-     - -32.41 dBc
-     - -38.57, -44.69, -50.21, -55.09, -58.54 dBc
+     - -32.38 dBc
+     - -38.57, -44.67, -50.26, -55.28, -58.57 dBc
      - 276,871
    * - small build, antenna 0
-     - -32.57 dBc
-     - -38.48, -44.31, -49.79, -54.56, -57.94 dBc
+     - -32.40 dBc
+     - -38.74, -44.54, -50.01, -54.80, -58.10 dBc
      - 203,020
    * - small build, antenna 1 (second PA)
-     - -33.73 dBc
-     - -39.62, -45.43, -50.86, -55.65, -57.24 dBc
+     - -33.57 dBc
+     - -39.72, -45.53, -50.36, -55.11, -58.06 dBc
      - 203,020
