@@ -175,7 +175,7 @@ took 28, 33 and 54 minutes.
 | No synthesis of the whole top has finished, and no layout has been run. | Synthesis of the whole large-build top ran for 92 minutes without finishing its gate mapping (692 uniquified modules), so the top has no cell, area or slack figure. `make synth` runs unit by unit instead. |
 | Synthesis of the accumulator, the alignment unit and the actuator takes 28 to 54 minutes each on this machine, close to `make synth`'s 60-minute limit for them. | Flattened, ABC does not finish them. Kept hierarchical, the actuator is mapped with ABC's area script, which makes its lanes about 1.4 times larger. Most of the accumulator's time is ABC on the basis unit, whose window picks elaborate to wide shifters. |
 | Before placement the accumulator's worst path has 82.5 ps of slack, and 7,002 endpoints lie within 10% of the period. | The write-state decode drives all 68 lanes' accumulator registers, and buffers only come with placement. |
-| `.ci/run` takes over the half-hour aim, and its test stage over the ten-minute aim. | On a clean clone with an empty HOME, on this 8-core machine with one other simulation running for its first 18 minutes, `.ci/run` took 36 minutes 22 seconds: lint 37 s, test 1,351 s (643 tests), elab 64 s, mutants 397 s with 8 jobs, and equiv 330 s, which now runs its rows side by side and took 163 s on its own. The test stage is bound by the two closed-loop target runs (about 11.5 minutes of simulation each after a 4 to 5 minute build), which simulate the five updates per antenna that the target needs, and by the other closed-loop tests queued behind them. |
+| `.ci/run` takes over the half-hour aim, and its test stage over the ten-minute aim. | On a clean clone with an empty HOME, on this 8-core machine with nothing else running, `.ci/run` took 34 minutes 32 seconds: lint 46 s, test 1,404 s (643 tests), elab 65 s, mutants 404 s with 8 jobs and equiv 149 s. The test stage is bound by the two closed-loop target runs (about 11.5 minutes of simulation each after a 4 to 5 minute build), which simulate the five updates per antenna that the target needs, and by the other closed-loop tests queued behind them. |
 | The reset values of `ADAPT_PIVOT` (1e-5) and `ADAPT_MARGIN` (1.25) do not suit the closed loop. | With the 40- and 24-coefficient tables real OFDM captures have scaled pivots of 1.5e-6 to 9e-6, so every capture is refused at the reset value, and near convergence the error power is close to the alignment floor, so 1.25 rolls back good updates. The closed-loop tests program 1e-7 and 4.0. At 1e-7 some first captures are still refused. |
 | The FP32 condition check is unreliable near a condition number of 6e7, which real captures reach. | The solver's stated accuracy bound (1e-6 times the condition number) is met but says little there. Refused captures are retried by the tests. |
 | The alignment error power has a floor near -43 dB, and `test_eng_align.py::test_align_err` fails its bound at fractional delays with white noise. | The 2,048-sample correlation and parabolic fit give the fractional lag to about 0.025 samples, and the cubic interpolator attenuates white noise, so `ALIGN_ERR` reads 1.3 to 1.8 dB under the noise ratio that `doc/alignment.rst` states. The test is marked as an expected failure. A peak at lag -32 or 31 gets a fraction of zero. |
