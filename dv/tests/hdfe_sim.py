@@ -58,7 +58,7 @@ INITIAL_ONLY = """\
 {obj}: private VK_PCH_I_FAST = $(VK_PCH_I_SLOW)
 {obj}: $(VK_PCH_H).slow.gch
 """
-MAKE_JOBS = os.cpu_count() or 8
+MAKE_JOBS = int(os.environ.get("HDFE_MAKE_JOBS", os.cpu_count() or 8))
 
 RESP = {"OKAY": 0, "SLVERR": 2, "DECERR": 3}
 
