@@ -602,8 +602,10 @@ answer a write with ``pslverr``, and fields not listed read zero.
    * - 0x080C
      - ``ADAPT_PIVOT``
      - RW
-     - 0x3727_C5AC
-     - smallest pivot as a fraction of the largest, FP32 (1e-5)
+     - 0x3649_539C
+     - smallest pivot of the condition check as a fraction of its
+       diagonal entry, with every diagonal entry loaded by one eighth of
+       this fraction, FP32 (3e-6)
    * - 0x0810
      - ``ADAPT_MARGIN``
      - RW
@@ -836,11 +838,12 @@ rules, which the commit engine enforces where they meet it:
 * A rollback that is refused because a software commit changed the epoch
   is requested again with the current epoch, and the previous bank is
   kept free of writes until the rollback lands or adaptation halts.
-* The condition check factors the Gram matrix in an orthogonal
-  envelope-polynomial basis before diagonal loading and compares the
-  pivots there with the committed fraction of the largest, so a capture
-  of rank one (a constant-envelope tone) is refused as singular. Diagonal
-  loading is applied only to a matrix that passed the check.
+* The condition check factors the Gram matrix in the basis of the
+  normalized envelope-polynomial functions, with a check load of one
+  eighth of ``ADAPT_PIVOT``, and compares the pivots there with
+  ``ADAPT_PIVOT``, so a capture of rank one (a constant-envelope tone) or
+  with a copied function is refused as singular. The diagonal loading of
+  the solve is applied only to a matrix that passed the check.
 
 Epoch
 ~~~~~

@@ -111,8 +111,9 @@ operations. A refusal ends the solve at once.
    with reason 4, and a trace below ``ADAPT_MIN_E`` with reason 2.
 #. Form the load mu = (t x r_K) x ``ADAPT_DELTA``, where r_K is 1/K rounded
    to FP32.
-#. Check factorization of G (below). A failing pivot refuses with
-   reason 3.
+#. Check factorization of G with every diagonal entry loaded as
+   G[i][i] + eps G[i][i], eps = ``ADAPT_PIVOT`` / 8 (below). A failing
+   pivot refuses with reason 3.
 #. Solve factorization of the augmented matrix [G + mu I | b]. The
    diagonal entries are loaded as G[i][i] + mu with one rounding. Column K
    of the factor is the forward solution y, with R^H y = b.
@@ -151,32 +152,94 @@ Condition check
 
 The check works in the basis of the normalized envelope-polynomial
 functions phi_c / ||phi_c||, whose Gram matrix is the Jacobi-scaled
-A = D G D with D = diag(G[i][i]^-1/2). The Cholesky factorization of A is
-the Gram-Schmidt orthogonalization of these functions in coefficient
-order, and its pivot p_i is the squared norm of the part of normalized
-phi_i that is orthogonal to phi_0 to phi_(i-1). The first pivot is 1 and
-no pivot exceeds 1, so 1 is the largest and the test compares every p_i
-with the fraction ``ADAPT_PIVOT`` of it.
+A = D G D with D = diag(G[i][i]^-1/2). It factors the check matrix
+C = A + eps I with the check load eps = ``ADAPT_PIVOT`` / 8, and pivot i
+passes when p_i >= ``ADAPT_PIVOT``, that is p_i >= 8 eps.
 
-The solver factors G itself, whose pivots are d_i = G[i][i] p_i, and
-makes the test without a division. Pivot i passes when
+The pivot of C is p_i = eps + r_i with
+
+.. code-block:: text
+
+   r_i = min over x of  ||phi_i - sum over j < i of x_j phi_j||^2 + eps ||x||^2
+
+for the normalized functions, the part of phi_i that the earlier
+functions cannot reproduce, with every unit of squared coefficient norm
+charged eps. A function that is a combination x of earlier functions has
+r_i <= eps ||x||^2. A copy of one earlier function (abs(x) = 1) therefore
+has p_i <= 2 eps, and the power functions of one LUT under a
+constant-envelope tone, which all share one direction, have
+p_i <= eps (1 + 1/i). Both stay a factor of 4 or more below the threshold.
+The envelope powers of a modulated capture are nearly dependent only
+through combinations with large coefficients, the kind that
+approximates one power of a wide-ranging envelope by the others, so eps
+||x||^2 keeps their pivots far above it.
+
+The load also bounds the effect of rounding. The FP32 matrix memory holds
+every entry of A to a relative 2^-24, which alone moves the unloaded
+smallest pivot of a modulated capture by up to 5.6e-6, more than that
+pivot itself (1.3e-6 to 5.7e-6 for K = 40 in the captures below). No threshold on
+the unloaded matrix can then separate good captures from degenerate
+ones, whatever the precision of the factorization. With the load,
+eps ||x||^2 <= r_i bounds the minimizing x, and an error E in A with
+abs(E[j][l]) <= 2^-24 moves r_i by at most 2^-24 (1 + ||x||_1)^2. For a
+copy this is 4 x 2^-24 = 0.64 eps, and the FP32 model of the check gives
+at most 2.6 eps there.
+
+The solver factors G itself, with every diagonal entry loaded as
+G[i][i] + eps G[i][i], the product and the sum each rounded once. The
+imaginary part of a diagonal entry is scaled in the same way and never
+used. The pivots of that factor are d_i = G[i][i] p_i, so the test needs
+no division. Pivot i
+passes when
 
 * d_i is finite (otherwise reason 4),
 * d_i is positive and at least 2^-125 (otherwise reason 3),
 * d_i >= tau_i = ``ADAPT_PIVOT`` x G[i][i] (otherwise reason 3).
 
-The pivots of the solve factorization must also be finite, positive and
-at least 2^-125, and a failure there refuses with reason 4. Loading is
-applied only in the solve factorization, so the check sees the capture
-as it is.
+eps is ``ADAPT_PIVOT`` x 2^-3 under the rules of the FP32 units: the
+exponent drops by three, a result below the smallest normal becomes zero
+of the same sign, an infinity stays, and a NaN becomes 0x7FC00000.
+``ADAPT_PIVOT`` is meant to be positive. The pivots of the solve
+factorization must also be finite, positive and at least 2^-125, and a
+failure there refuses with reason 4. The solve factorization uses its
+own load (step 5) and not the check load.
 
-A constant-envelope tone makes abs(w[e]) a constant A, so the functions of
-one LUT at powers p are A^p w[m] and share one direction. The second
-power function of the first LUT then has a pivot of zero, or a few times
-1e-8 after FP32 rounding, and the matrix is refused as singular for any
-``ADAPT_PIVOT`` of 1e-6 or more. The smallest scaled pivots of the
-random test matrices are between 2e-4 and 1.3e-3 for K = 40 and between
-2.9e-3 and 8.3e-3 for K = 24.
+The reset value of ``ADAPT_PIVOT`` is 3e-6 (eps = 3.75e-7). The table
+gives the extremes of p_i / eps over every pivot of the captures named,
+from an FP32 model of the check on matrices of the floating-point
+closed-loop model (``dv/model/hdfe_model_adapt.py`` with the bit-exact
+alignment and accumulator models). The modulated captures are 48 per
+build: seeds 1 to 3, rms levels 0.05, 0.1, 0.2 and 0.3 of full scale
+(at 0.3 the polar clip acts), both PA models, from the first and the
+fifth iteration. The tone captures are six per build, three levels
+through both PA models. The copies replace one function of each modulated capture by a
+scaled, rotated copy of another, for five pairs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - captures
+     - K = 40
+     - K = 24
+     - refused below
+   * - modulated, smallest p_i / eps
+     - 21.8
+     - 36.9
+     - 8
+   * - tone, largest of the smallest p_i / eps
+     - below 0
+     - 1.08
+     - 8
+   * - copy of one function, largest of the smallest p_i / eps
+     - 2.60
+     - 2.54
+     - 8
+
+This leaves a margin of 2.7 (K = 40) and 4.6 (K = 24) to the healthy
+captures and of 3.1 to a copied function. The random test matrices of
+``dv/tests/test_unit_solver.py`` have smallest unloaded scaled pivots
+between 2e-4 and 1.3e-3 for K = 40 and between 2.9e-3 and 8.3e-3 for
+K = 24, far above the threshold.
 
 Refusal reasons
 ---------------
