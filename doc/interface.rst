@@ -943,8 +943,8 @@ protocol requires.
    * - 0x300000 to 0x301FFF
      - matrix memory, entry e at 8 e (read only)
    * - 0x302000 to 0x3021FF
-     - coefficients of the last accepted solve, coefficient c at 8 c (read
-       only)
+     - coefficients of the last accepted solve, coefficient c at 8 c, and
+       the coefficient status word at 0x3021F8 (read only)
 
 Every other address, an antenna beyond ``NUM_ANT`` and a LUT beyond
 ``NUM_LUT`` answer with DECERR. A burst with ``size`` other than 4 or
@@ -994,6 +994,43 @@ the engine is in soft reset the capture buffer answers SLVERR. Where a
 read and a write meet on one address the order is free, per 32-bit word:
 the read returns the old or the new word. Software that needs the new
 word waits for the write response.
+
+Coefficient status
+~~~~~~~~~~~~~~~~~~
+
+Coefficient entry 63 (byte address 0x3021F8) is the coefficient status
+word. It tells a reader whether coefficients 0 to K - 1 all come from one
+accepted solve.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 15:0
+     - sequence, the number of accepted solves that have started their
+       coefficient writes since the last reset, modulo 2^16
+   * - 16
+     - valid, set when every coefficient was written by the solve that
+       set the sequence
+   * - 63:17
+     - zero
+
+An accepted solve first writes the status word with valid clear and the
+sequence increased by one, then coefficients 0 to K - 1, one a cycle,
+and then the status word with valid set. These K + 2 writes are made in
+the last K + 2 cycles of the solve phase (``ENG_STATUS`` phase 3). A
+refused solve writes nothing. An abort stops the writes, so after an
+abort among them the status word reads with valid clear while the
+coefficients can be part old and part new. ``rst_n`` and the engine soft
+reset clear the status word to zero and keep the coefficients.
+
+Software uses the coefficients only while valid is set. The window
+answers matrix reads only while no run is in progress, so a burst that
+reads the coefficients and the status word and gets OKAY on every beat
+sees no solver write. Coefficients read in separate bursts belong
+together when the status word reads valid with the same sequence before
+the first and after the last.
 
 Resets
 ------

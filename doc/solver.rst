@@ -83,14 +83,17 @@ Ports
      - matrix memory read, data in the next cycle
    * - ``mat_we``, ``mat_waddr``, ``mat_wdata``
      - out
-     - coefficient writes, entry c at address 1024 + c
+     - coefficient writes, entry c at address 1024 + c, status word at
+       address 1087
    * - ``cycles``
      - out
      - cycles from ``start`` to ``done`` of the last solve
 
-An accepted solve writes coefficients 0 to K - 1 in the last K cycles,
-and ``done`` is asserted with the last write. A refused solve writes
-nothing. Only the matrix region (addresses below 1024) is read. A
+An accepted solve makes K + 2 writes in its last K + 2 cycles: the
+coefficient status word of ``doc/interface.rst`` with valid clear and the
+next sequence, coefficients 0 to K - 1, and the status word with valid
+set. ``done`` is asserted with the last write. A refused solve writes
+nothing. The sequence is held in the solver and cleared by its reset. Only the matrix region (addresses below 1024) is read. A
 ``start`` while a solve runs is ignored, and the bound checker
 ``hdfe_solver_check`` reports it as an error.
 
@@ -366,6 +369,8 @@ Abort and reset
 ``abort`` or the engine reset empties the pipelines and returns the
 solver to idle in the next cycle, with no ``done``. Entries already in
 the working memory are never reused, because every solve loads the
-working memory again. An abort during the last K cycles of an accepted
-solve stops the coefficient writes, so the coefficient region then holds
-new coefficients below some index and old ones above it.
+working memory again. An abort during the writes of an accepted solve
+stops them. The status word was written with valid clear before the
+first coefficient, so it then reads with valid clear while the region
+holds new coefficients below some index and old ones above it. The
+engine reset also clears the status word in ``hdfe_adapt_mat``.

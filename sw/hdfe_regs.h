@@ -292,23 +292,27 @@
 #define HDFE_METER_SNAP_W      384
 
 /* engine window map and formats */
-#define HDFE_WIN_MAT_BASE   0x300000u
-#define HDFE_WIN_COEF_BASE  0x302000u
-#define HDFE_WIN_ENG_SIZE   0x002200u
-#define HDFE_MAT_WORDS      1024
-#define HDFE_MAT_ADDR_W     11
-#define HDFE_COEF_WORDS     64
-#define HDFE_MAT_ENTRY_W    64
-#define HDFE_FP_W           32
-#define HDFE_Z_W            18
-#define HDFE_Z_FRAC         15
-#define HDFE_STREAM_SAMPLES 16256
-#define HDFE_STREAM_OFFSET  64
-#define HDFE_LAG_SPAN       64
-#define HDFE_CORR_SAMPLES   2048
-#define HDFE_CAP_RD_W       11
-#define HDFE_FP_ADD_LAT     4
-#define HDFE_FP_MUL_LAT     4
+#define HDFE_WIN_MAT_BASE    0x300000u
+#define HDFE_WIN_COEF_BASE   0x302000u
+#define HDFE_WIN_ENG_SIZE    0x002200u
+#define HDFE_MAT_WORDS       1024
+#define HDFE_MAT_ADDR_W      11
+#define HDFE_COEF_WORDS      64
+#define HDFE_MAT_ENTRY_W     64
+#define HDFE_WIN_COEF_STATUS 0x3021F8u
+#define HDFE_COEF_STATUS     63
+#define HDFE_COEF_SEQ_W      16
+#define HDFE_COEF_VALID_BIT  16
+#define HDFE_FP_W            32
+#define HDFE_Z_W             18
+#define HDFE_Z_FRAC          15
+#define HDFE_STREAM_SAMPLES  16256
+#define HDFE_STREAM_OFFSET   64
+#define HDFE_LAG_SPAN        64
+#define HDFE_CORR_SAMPLES    2048
+#define HDFE_CAP_RD_W        11
+#define HDFE_FP_ADD_LAT      4
+#define HDFE_FP_MUL_LAT      4
 
 /* adaptation controller */
 #define HDFE_PHASE_W           4

@@ -293,6 +293,10 @@
 `define HDFE_MAT_ADDR_W      11
 `define HDFE_COEF_WORDS      64
 `define HDFE_MAT_ENTRY_W     64
+`define HDFE_WIN_COEF_STATUS 24'h3021f8
+`define HDFE_COEF_STATUS     63
+`define HDFE_COEF_SEQ_W      16
+`define HDFE_COEF_VALID_BIT  16
 `define HDFE_FP_W            32
 `define HDFE_Z_W             18
 `define HDFE_Z_FRAC          15
