@@ -1008,22 +1008,23 @@ accepted solve.
    * - bits
      - field
    * - 15:0
-     - sequence, the number of accepted solves that have started their
-       coefficient writes since the last reset, modulo 2^16
+     - sequence, the number of writes of coefficient 0 since the last
+       reset, modulo 2^16
    * - 16
-     - valid, set when every coefficient was written by the solve that
-       set the sequence
+     - valid, set when coefficients 0 to K - 1 were all written by the
+       solve that set the sequence
    * - 63:17
      - zero
 
-An accepted solve first writes the status word with valid clear and the
-sequence increased by one, then coefficients 0 to K - 1, one a cycle,
-and then the status word with valid set. These K + 2 writes are made in
-the last K + 2 cycles of the solve phase (``ENG_STATUS`` phase 3). A
-refused solve writes nothing. An abort stops the writes, so after an
-abort among them the status word reads with valid clear while the
-coefficients can be part old and part new. ``rst_n`` and the engine soft
-reset clear the status word to zero and keep the coefficients.
+The memory keeps the status word itself. The write of coefficient 0
+clears valid and increases the sequence by one, and the write of
+coefficient K - 1 sets valid. An accepted solve writes coefficients 0 to
+K - 1 in rising order, one a cycle, in the last K cycles of the solve
+phase (``ENG_STATUS`` phase 3). A refused solve writes nothing. An abort
+stops the writes, so after an abort among them the status word reads
+with valid clear while the coefficients can be part old and part new.
+``rst_n`` and the engine soft reset clear the status word to zero and
+keep the coefficients.
 
 Software uses the coefficients only while valid is set. The window
 answers matrix reads only while no run is in progress, so a burst that

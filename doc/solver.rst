@@ -83,19 +83,18 @@ Ports
      - matrix memory read, data in the next cycle
    * - ``mat_we``, ``mat_waddr``, ``mat_wdata``
      - out
-     - coefficient writes, entry c at address 1024 + c, status word at
-       address 1087
+     - coefficient writes, entry c at address 1024 + c
    * - ``cycles``
      - out
      - cycles from ``start`` to ``done`` of the last solve
 
-An accepted solve makes K + 2 writes in its last K + 2 cycles: the
-coefficient status word of ``doc/interface.rst`` with valid clear and the
-next sequence, coefficients 0 to K - 1, and the status word with valid
-set. ``done`` is asserted with the last write. A refused solve writes
-nothing. The sequence is held in the solver and cleared by its reset. Only the matrix region (addresses below 1024) is read. A
-``start`` while a solve runs is ignored, and the bound checker
-``hdfe_solver_check`` reports it as an error.
+An accepted solve writes coefficients 0 to K - 1 in rising order in the
+last K cycles, and ``done`` is asserted with the last write. A refused
+solve writes nothing. ``hdfe_adapt_mat`` derives the coefficient status
+word of ``doc/interface.rst`` from these writes. Only the matrix region
+(addresses below 1024) is read. A ``start`` while a solve runs is
+ignored, and the bound checker ``hdfe_solver_check`` reports it as an
+error.
 
 Algorithm
 ---------
@@ -370,7 +369,8 @@ Abort and reset
 solver to idle in the next cycle, with no ``done``. Entries already in
 the working memory are never reused, because every solve loads the
 working memory again. An abort during the writes of an accepted solve
-stops them. The status word was written with valid clear before the
-first coefficient, so it then reads with valid clear while the region
-holds new coefficients below some index and old ones above it. The
-engine reset also clears the status word in ``hdfe_adapt_mat``.
+stops them. The write of coefficient 0 has cleared the valid bit of the
+status word, and only the write of coefficient K - 1 sets it, so the
+status word then reads with valid clear while the region holds new
+coefficients below some index and old ones above it. The engine reset
+clears the status word.
