@@ -437,6 +437,7 @@ module hdfe_adapt_engine #(
       .NUM_COEF(NUM_COEF)
   ) u_mat (
       .clk  (clk),
+      .rst_n(eng_rst_n),
       .we   (mat_we),
       .waddr(mat_waddr),
       .wdata(mat_wdata),
