@@ -40,6 +40,7 @@ module hdfe_solver #(
   localparam [IDX_W-1:0] K_IDX = K[IDX_W-1:0];
   localparam [WADDR_W-1:0] K_WADDR = K[WADDR_W-1:0];
   localparam [FP_W-1:0] INV_K = recip_bits(K);
+  localparam [FP_W-1:0] QUIET_NAN = 32'h7fc00000;
 
   // 1 / n rounded to FP32, for 1 < n < 128
   function [FP_W-1:0] recip_bits;
@@ -72,6 +73,20 @@ module hdfe_solver #(
       x_key   = x[FP_W-1] ? -{1'b0, x[FP_W-2:0]} : {1'b0, x[FP_W-2:0]};
       y_key   = y[FP_W-1] ? -{1'b0, y[FP_W-2:0]} : {1'b0, y[FP_W-2:0]};
       fp_less = $signed(x_key) < $signed(y_key);
+    end
+  endfunction
+
+  // x / 8 by the rules of the FP32 units
+  function [FP_W-1:0] eighth;
+    input [FP_W-1:0] x;
+    begin
+      if (x[30:23] == 8'hff) begin
+        eighth = (x[22:0] != 23'd0) ? QUIET_NAN : x;
+      end else if (x[30:23] <= 8'd3) begin
+        eighth = {x[FP_W-1], {(FP_W - 1) {1'b0}}};
+      end else begin
+        eighth = {x[FP_W-1], x[30:23] - 8'd3, x[22:0]};
+      end
     end
   endfunction
 
@@ -152,6 +167,7 @@ module hdfe_solver #(
 
   reg [FP_W-1:0] delta_reg;
   reg [FP_W-1:0] pivot_reg;
+  reg [FP_W-1:0] eps_reg;
   reg [FP_W-1:0] min_energy_reg;
   reg [FP_W-1:0] min_valid_reg;
   reg [FP_W-1:0] energy_reg;
@@ -407,12 +423,14 @@ module hdfe_solver #(
       .iss_vidx    (iss_vidx),
       .iss_ia      (iss_ia),
       .iss_ib      (iss_ib),
-      .iss_load    (iss_diag & pass_reg),
+      .iss_load    (iss_diag),
+      .iss_check   (~pass_reg),
       .work_re     (work_re),
       .work_raddr  (work_raddr),
       .pivot_rdata (pivot_rdata),
       .mat_rdata   (mat_rdata),
       .mu          (mu_reg),
+      .eps         (eps_reg),
       .rinv        (rinv_reg),
       .rinv_we     (state_reg == S_RSQ && rsqrt_done),
       .rinv_new    (rsqrt_y),
@@ -662,6 +680,7 @@ module hdfe_solver #(
     if (state_reg == S_IDLE && start) begin
       delta_reg      <= delta;
       pivot_reg      <= pivot;
+      eps_reg        <= eighth(pivot);
       min_energy_reg <= min_energy;
       min_valid_reg  <= count_to_fp(min_valid);
       trace_reg      <= {FP_W{1'b0}};

@@ -17,11 +17,13 @@ module hdfe_solver_dp #(
     input  wire [            IDX_W-1:0] iss_ia,
     input  wire [            IDX_W-1:0] iss_ib,
     input  wire                         iss_load,
+    input  wire                         iss_check,
     input  wire                         work_re,
     input  wire [          WADDR_W-1:0] work_raddr,
     output wire [       `HDFE_FP_W-1:0] pivot_rdata,
     input  wire [`HDFE_MAT_ENTRY_W-1:0] mat_rdata,
     input  wire [       `HDFE_FP_W-1:0] mu,
+    input  wire [       `HDFE_FP_W-1:0] eps,
     input  wire [       `HDFE_FP_W-1:0] rinv,
     input  wire                         rinv_we,
     input  wire [       `HDFE_FP_W-1:0] rinv_new,
@@ -61,6 +63,7 @@ module hdfe_solver_dp #(
   reg [  IDX_W-1:0] r_ia_reg;
   reg [  IDX_W-1:0] r_ib_reg;
   reg               r_load_reg;
+  reg               r_check_reg;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -79,6 +82,7 @@ module hdfe_solver_dp #(
     r_ia_reg       <= iss_ia;
     r_ib_reg       <= iss_ib;
     r_load_reg     <= iss_load;
+    r_check_reg    <= iss_check;
   end
 
   wire [ENTRY_W-1:0] vec_a = vec_reg[r_ia_reg];
@@ -95,9 +99,14 @@ module hdfe_solver_dp #(
     op_c    = work_rdata;
     case (r_op_reg)
       OP_LOAD: begin
-        op_a = {{FP_W{1'b0}}, r_load_reg ? {~mu[FP_W-1], mu[FP_W-2:0]} : {FP_W{1'b0}}};
         op_b = {{FP_W{1'b0}}, ONE};
         op_c = mat_rdata;
+        if (r_load_reg && r_check_reg) begin
+          op_a = {{FP_W{1'b0}}, ~eps[FP_W-1], eps[FP_W-2:0]};
+          op_b = mat_rdata;
+        end else if (r_load_reg) begin
+          op_a = {{FP_W{1'b0}}, ~mu[FP_W-1], mu[FP_W-2:0]};
+        end
       end
       OP_SCALE: begin
         op_a = {{FP_W{1'b0}}, ~rinv[FP_W-1], rinv[FP_W-2:0]};
