@@ -20,20 +20,26 @@ SOLVE_ERROR_PER_KAPPA = 1.0e-6
 # PA parameter sets
 
 
-def pa_second(scale=1.36, noise_rms=None):
-    """A second GMP with its own order profile, memory and AM/PM, for antenna 1 of the small build."""
-    order_gain = [1.0, 0.03 - 0.04j, -0.48 - 0.22j, 0.06 + 0.05j, 0.26 + 0.16j, -0.03 - 0.01j, -0.05 - 0.03j]
-    memory = [1.0, 0.22 * np.exp(-1.1j), 0.05 * np.exp(-0.4j), 0.03 * np.exp(-2.9j)]
+def pa_gmp(linear, order_gain, memory, scale, lagging, leading, gain=1.0, noise_rms=None):
+    """GMP of a linear memory, an order profile and a memory profile, every order k >= 1 times scale ** k.
+
+    lagging and leading are (weight, rotation exponent) of the cross terms, and
+    gain multiplies the whole PA. Without noise_rms the noise lies 60 dB under
+    the output power on the test signal.
+    """
     params = pa_model.PaParams()
-    params.main[0, :] = [1.0, 0.05 * np.exp(-0.3j), -0.02 * np.exp(0.9j), 0.004]
+    params.main[0, :] = linear
     for order in range(1, pa_model.ORDERS):
         weight = scale**order
         for lag in range(pa_model.LAGS):
             params.main[order, lag] = weight * order_gain[order] * memory[lag]
         for lag in pa_model.LAGGING:
-            params.lagging[order, lag] = 0.10 * weight * order_gain[order] * memory[lag] * np.exp(-0.6j)
+            params.lagging[order, lag] = lagging[0] * weight * order_gain[order] * memory[lag] * np.exp(lagging[1])
         for lag in pa_model.LEADING:
-            params.leading[order, lag] = 0.06 * weight * order_gain[order] * memory[lag - 1] * np.exp(1.2j)
+            params.leading[order, lag] = leading[0] * weight * order_gain[order] * memory[lag - 1] * np.exp(leading[1])
+    if gain != 1.0:
+        for table in (params.main, params.lagging, params.leading):
+            table *= gain
     if noise_rms is None:
         pa_out = pa_model.pa_run(params, pa_model.dac_signal(2))
         noise_rms = float(np.sqrt(np.mean(np.abs(pa_out) ** 2) * 10.0 ** (pa_model.NOISE_DB / 10.0)))
@@ -41,19 +47,53 @@ def pa_second(scale=1.36, noise_rms=None):
     return params
 
 
+def pa_second(scale=1.36, noise_rms=None):
+    """Own order profile, memory and AM/PM, for antenna 1."""
+    return pa_gmp(
+        [1.0, 0.05 * np.exp(-0.3j), -0.02 * np.exp(0.9j), 0.004],
+        [1.0, 0.03 - 0.04j, -0.48 - 0.22j, 0.06 + 0.05j, 0.26 + 0.16j, -0.03 - 0.01j, -0.05 - 0.03j],
+        [1.0, 0.22 * np.exp(-1.1j), 0.05 * np.exp(-0.4j), 0.03 * np.exp(-2.9j)],
+        scale, (0.10, -0.6j), (0.06, 1.2j), noise_rms=noise_rms,
+    )
+
+
+def pa_third(scale=1.16, noise_rms=None):
+    """Long memory and a gain of 0.88 at 20 degrees, for antenna 2."""
+    return pa_gmp(
+        [1.0, 0.07 * np.exp(0.8j), -0.03 * np.exp(-0.5j), 0.01 * np.exp(1.9j)],
+        [1.0, -0.04 + 0.03j, -0.50 + 0.26j, 0.02 - 0.07j, 0.30 - 0.18j, 0.02 + 0.03j, -0.07 + 0.04j],
+        [1.0, 0.30 * np.exp(-0.9j), 0.11 * np.exp(-2.0j), 0.04 * np.exp(0.7j)],
+        scale, (0.14, 0.9j), (0.05, -1.4j), gain=0.88 * np.exp(0.35j), noise_rms=noise_rms,
+    )
+
+
+def pa_fourth(scale=1.38, noise_rms=None):
+    """Short memory and a gain of 1.12 at -34 degrees, for antenna 3."""
+    return pa_gmp(
+        [1.0, 0.02 * np.exp(-0.4j), -0.01 * np.exp(0.6j), 0.003],
+        [1.0, 0.02 - 0.05j, -0.60 - 0.08j, 0.10 + 0.04j, 0.36 + 0.06j, -0.05 - 0.02j, -0.06 - 0.01j],
+        [1.0, 0.10 * np.exp(-0.3j), 0.03 * np.exp(-1.2j), 0.01 * np.exp(-2.0j)],
+        scale, (0.07, -0.2j), (0.09, 0.5j), gain=1.12 * np.exp(-0.6j), noise_rms=noise_rms,
+    )
+
+
 def pa_wrong():
     """A PA far from the default one, switched in to spoil one update."""
     return pa_second(scale=2.2)
 
 
+# PA of each antenna in the four-antenna loop
+ANTENNA_PA = ["default", "second", "third", "fourth"]
+PA_NAMES = ANTENNA_PA + ["wrong"]
+
+
 def pa_set(name):
     if name == "default":
         return pa_model.default_loop().pa
-    if name == "second":
-        return pa_second()
-    if name == "wrong":
-        return pa_wrong()
-    raise ValueError(f"unknown PA {name}")
+    makers = {"second": pa_second, "third": pa_third, "fourth": pa_fourth, "wrong": pa_wrong}
+    if name not in makers:
+        raise ValueError(f"unknown PA {name}")
+    return makers[name]()
 
 
 def write_pa(path, pa, seed=1):
@@ -245,12 +285,12 @@ def float_loop(build, pa_name, iterations=5, mu=adapt.MU):
 def main():
     parser = argparse.ArgumentParser(description="floating-point closed loop per PA set")
     parser.add_argument("--build", default="small", choices=sorted(adapt.TABLES))
-    parser.add_argument("--pa", default="second", choices=["default", "second", "wrong"])
+    parser.add_argument("--pa", default="second", choices=PA_NAMES)
     parser.add_argument("--iterations", type=int, default=5)
     parser.add_argument("--uncorrected", action="store_true", help="ACLR of each PA set without correction")
     args = parser.parse_args()
     if args.uncorrected:
-        for name in ("default", "second", "wrong"):
+        for name in PA_NAMES:
             pa_out = pa_model.pa_run(pa_set(name), pa_model.dac_signal())
             print(f"{name}: {pa_model.aclr_db(pa_out):.2f} dBc")
         return

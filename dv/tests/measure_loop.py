@@ -199,7 +199,7 @@ class LoopRun:
         write_lut(folder / "luta.txt", hm.join_words(identity, np.zeros(hm.LUT_ENTRIES, np.int64)))
         if self.tables_b:
             write_lut(folder / "lutb.txt", tables_b_words())
-        for name in ("default", "second", "wrong"):
+        for name in model_loop.PA_NAMES:
             model_loop.write_pa(folder / f"pa_{name}.txt", model_loop.pa_set(name), self.loop.seed)
         return stim
 
@@ -507,26 +507,37 @@ def built_steps(result):
 # five-iteration target
 
 
-def target_loop(build, folder=None, iterations=ITERATIONS):
-    """Five adaptation iterations per antenna: the default PA on antenna 0, the second on antenna 1."""
-    ants = [0] if build == "large" else [0, 1]
-    pa = {} if build == "large" else {1: "second"}
+# antennas of the target test in make test, which keeps the CI time; make aclr-loop adapts them all
+CI_ANTS = {"large": [0], "small": [0, 1]}
+
+
+def build_ants(build):
+    return list(range(hdfe_sim.BUILDS[build]["NUM_ANT"]))
+
+
+def target_loop(build, folder=None, iterations=ITERATIONS, ants=None):
+    """Five adaptation iterations per antenna, every antenna with its own PA, all of them by default."""
+    ants = build_ants(build) if ants is None else list(ants)
+    pa = {ant: model_loop.ANTENNA_PA[ant] for ant in ants if ant}
     # one capture before the first update is evaluated is not needed: every capture after a landing
     # evaluates it and updates again, so iterations + 1 captures per antenna
-    # a refused capture is taken again, and in the small build it then goes to the other antenna,
-    # so two spare steps keep five updates per antenna
+    # a refused capture is taken again, and then goes to the next antenna of the round robin, so two
+    # spare steps for each other antenna keep five updates per antenna
     steps = [Step() for _ in range((iterations + 1) * len(ants) + 2 * (len(ants) - 1))]
-    folder = folder or OUT_DIR / f"target_{build}"
+    name = f"target_{build}" + ("" if ants == build_ants(build) else "_" + "".join(map(str, ants)))
+    folder = folder or OUT_DIR / name
     return LoopRun(folder, build, ants, steps, pa=pa, dac_files=True)
 
 
-def target_run(build, folder=None, iterations=ITERATIONS, runner=None):
-    return target_loop(build, folder, iterations).run(runner)
+def target_run(build, folder=None, iterations=ITERATIONS, runner=None, ants=None):
+    run = target_loop(build, folder, iterations, ants)
+    # about two minutes of simulation a step
+    return run.run(runner, timeout=max(3600, 300 * len(run.steps)))
 
 
-def target_result(build, folder, saved, iterations=ITERATIONS):
+def target_result(build, folder, saved, iterations=ITERATIONS, ants=None):
     """The result of a target run already made in folder, from its saved simulator status."""
-    run = target_loop(build, folder, iterations)
+    run = target_loop(build, folder, iterations, ants)
     outdir = run.folder / "run"
     files = {f"dac{ant}": outdir / f"dac{ant}.txt" for ant in run.ants}
     files["events"] = outdir / "events.txt"
@@ -575,16 +586,21 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", choices=["large", "small", "both"], default="both")
     parser.add_argument("--iterations", type=int, default=ITERATIONS)
+    parser.add_argument("--ants", help="antennas to adapt, for example 0 or 01; every antenna of the build by default")
     args = parser.parse_args()
     builds = ["large", "small"] if args.build == "both" else [args.build]
     failed = False
+    table = []
     for build in builds:
-        result = target_run(build, iterations=args.iterations)
+        ants = None if args.ants is None else [int(ant) for ant in args.ants if int(ant) in build_ants(build)]
+        result = target_run(build, iterations=args.iterations, ants=ants)
         print(f"{build} build: {result.summary().splitlines()[0]}")
         lines, figures = report(result)
         print("\n".join(lines))
         for ant, values in figures["aclr"].items():
             final = aclr_after_updates(values, args.iterations)
+            table.append((build, ant, result.run.pa.get(ant, "default"), values[0][2], final,
+                          figures["lat_max"].get(ant)))
             if final is None or final > ACLR_TARGET:
                 print(f"antenna {ant}: ACLR target of {ACLR_TARGET} dBc after {args.iterations} iterations missed")
                 failed = True
@@ -594,6 +610,11 @@ def main():
                 failed = True
         if not result.passed or any(not check.ok for check in figures["solves"]) or figures["problems"]:
             failed = True
+    print(f"build  antenna  PA      uncorrected dBc  after {args.iterations} updates dBc  ADAPT_LAT_MAX")
+    for build, ant, pa, start, final, lat_max in table:
+        start_text = "n/a" if start is None else f"{start:.2f}"
+        final_text = "n/a" if final is None else f"{final:.2f}"
+        print(f"{build:5s}  {ant:7d}  {pa:6s}  {start_text:>15s}  {final_text:>20s}  {lat_max}")
     sys.exit(1 if failed else 0)
 
 

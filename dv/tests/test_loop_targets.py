@@ -20,9 +20,9 @@ def target(sim, build):
         state = folder / "state.json"
         if state.exists():
             saved = json.loads(state.read_text())
-            result = ml.target_result(build, folder, saved)
+            result = ml.target_result(build, folder, saved, ants=ml.CI_ANTS[build])
         else:
-            result = ml.target_run(build, folder=folder)
+            result = ml.target_run(build, folder=folder, ants=ml.CI_ANTS[build])
             state.write_text(json.dumps({"passed": result.sim.passed, "errors": result.sim.errors,
                                          "returncode": result.sim.returncode, "log": result.sim.log}))
     assert result.passed, result.summary()
