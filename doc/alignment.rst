@@ -4,11 +4,14 @@ Humenne-DFE alignment
 ``hdfe_align`` finds the delay and the complex gain of the observation y
 against the actuator output u in the capture buffer, and then streams the
 aligned, normalized observation z to the accumulator. The integer lag comes
-from a complex cross-correlation on 16 multiply-accumulate lanes, the
-fractional lag from a parabola through the correlation peak, the delay is
-applied to y by a cubic Lagrange (Farrow) interpolator, and the gain is a
-least-squares fit over the stream samples. No value of the size of a capture
-is stored. Every pass reads the capture buffer again and forms z anew.
+from a complex cross-correlation on 16 multiply-accumulate lanes and a
+first fractional lag from a parabola through the correlation peak. The delay
+is applied to y by a cubic Lagrange (Farrow) interpolator, and the gain is a
+least-squares fit over the stream samples. Two least-squares delay-gradient
+steps on the aligned capture then refine the delay, and the gain and error
+power are formed again at the refined delay. No value of the size of a
+capture is stored. Every pass reads the capture buffer again and forms z
+anew.
 
 Every quantity below is an integer. Samples are the integers I and Q of the
 capture sample format (15 fraction bits). ``>>`` is an arithmetic shift
@@ -37,8 +40,26 @@ next alignment. The engine reset clears them to zero.
    * - lag
      - peak, parabola, fractional lag and interpolator coefficients
      - 64 (21 for a peak at -32 or 31)
-   * - gain pass
+   * - first gain pass
      - sums for the gain over the stream samples, two samples a cycle
+     - 8,141
+   * - first gain solve
+     - gain and inverse gain
+     - 73
+   * - first step pass
+     - sums for the delay step over the stream samples, two samples a cycle
+     - 8,148
+   * - first step solve
+     - delay step, new delay and interpolator coefficients
+     - 57
+   * - second step pass
+     - the same at the new delay, with the first inverse gain
+     - 8,148
+   * - second step solve
+     - delay step, final delay and interpolator coefficients
+     - 57
+   * - gain pass
+     - sums for the gain at the final delay
      - 8,141
    * - gain solve
      - gain and inverse gain
@@ -51,10 +72,11 @@ next alignment. The engine reset clears them to zero.
      - error power and peak
      - 44
 
-``done`` is high 24,823 cycles after ``start`` (24,780 for a peak at -32 or
+``done`` is high 49,442 cycles after ``start`` (49,399 for a peak at -32 or
 31). A capture that fails at the correlation ends with ``done`` 8,365
-cycles after ``start``, and one that fails at the gain solve 16,632 cycles
-after it.
+cycles after ``start``, one that fails at the first gain solve 16,632
+cycles after it, and one that fails at the last gain solve 41,250 cycles
+after it (41,207 for a peak at -32 or 31).
 
 Scalar arithmetic
 -----------------
@@ -124,10 +146,10 @@ L = max(bl(CI), bl(CQ)) and h = max(0, L - 14):
 The key K = (E, M) compares as a pair, exponent first, and the order of the
 keys is the order of P 4^h. The lags are scanned from -32 up, and a lag
 becomes the peak only when its key is strictly greater than the peak's, so
-the lowest lag wins a tie. The integer lag is the peak lag p, output on
-``lag`` as a signed 8-bit value.
+the lowest lag wins a tie. The lag of the peak is p.
 
-For p = -32 and p = 31 the fractional lag is zero. Otherwise the mantissas of
+For p = -32 and p = 31 the first fractional lag is zero, and the delay
+steps find the fraction. Otherwise the mantissas of
 the neighbours are brought to the peak's exponent,
 
 .. code-block:: text
@@ -145,16 +167,17 @@ k = eq + 15, the fractional lag in units of 2^-16 is
    MU = mq << k                        for k >= 0
    MU = (mq + 2^(-k-1)) >> -k          for k < 0
 
-clamped to [-32768, 32768]. ``frac`` is pack(MU, -16), in [-0.5, 0.5]. The
-delay of y against u is p + MU / 2^16 samples, positive when y is late.
+clamped to [-32768, 32768]. The delay D = 65536 p + MU, in units of
+2^-16 samples and positive when y is late, is a signed 23-bit value. It is
+set from the peak and changed only by the delay steps.
 
 Interpolator
 ------------
 
-The interpolator works from the base b = p - 1 when MU < 0 and b = p
-otherwise, and from the fraction T = MU mod 2^16 (the low 16 bits of MU, so
-t = T / 2^16 lies in [0, 1)). The four Lagrange branches of the Farrow
-structure are evaluated once per capture:
+The interpolator works from the base b = D >> 16 and the fraction
+T = D mod 2^16 (the low 16 bits of D, so t = T / 2^16 lies in [0, 1)). The
+four Lagrange branches of the Farrow structure are evaluated once for every
+value of D:
 
 .. code-block:: text
 
@@ -173,14 +196,15 @@ observation is
    a(n) = sum over i = -1 to 2 of c(i) y(n + b + i)
    ya(n) = clamp((a(n) + 2^13) >> 14, -32768, 32767)
 
-The products are 31 bits and the sum 33 bits. The stream samples need y from
-capture sample 30 to 16,352. The clamp acts only where y itself is within
-about 2 dB of full scale.
+The products are 31 bits and the sum 33 bits. D lies in [-2,129,920,
+2,064,383] (-32.5 to 31.5 samples less 2^-16), so b lies in [-33, 31] and
+the stream samples need y from capture sample 30 to 16,352. The clamp acts
+only where y itself is within about 2 dB of full scale.
 
 Gain
 ----
 
-The gain pass forms, over the stream samples n = 64 to 16,319,
+Both gain passes form, over the stream samples n = 64 to 16,319,
 
 .. code-block:: text
 
@@ -196,8 +220,10 @@ and the gain solve computes
    Fh = mul(conj(Fg), recip(mag(Fg)))          h = 1 / g
 
 where conj() negates the Q mantissa. ``gain_i`` is pack(gI, eg) and
-``gain_q`` pack(gQ, eg) for Fg = (gI, gQ, eg). The inverse gain
-Fh = (hI, hQ, eh) is used with the shift r = -eh.
+``gain_q`` pack(gQ, eg) for Fg = (gI, gQ, eg) of the last gain solve. The
+inverse gain Fh = (hI, hQ, eh) is used with the shift r = -eh. Both step
+passes use the inverse gain of the first gain solve, and the error pass
+and the stream passes use that of the last.
 
 Aligned stream
 --------------
@@ -214,7 +240,8 @@ so z is the s18.15 value of ``str_z``.
 Error power and peak
 --------------------
 
-The error pass forms z as above and, over the same samples,
+The error pass forms z at the final delay as above and, over the same
+samples,
 
 .. code-block:: text
 
@@ -229,6 +256,57 @@ up to FP32. With l the bit length of Z and s = l - 24, Z is replaced by
 the result times 2^-30, which is exact. It is therefore never below the
 largest abs(z)^2 of a pass.
 
+Delay refinement
+----------------
+
+Each step pass forms z as above at the current delay D and, for I and Q
+separately,
+
+.. code-block:: text
+
+   e(n) = clamp(z(n) - u(n), -32768, 32767)
+   d(n) = u(n + 1) - u(n - 1)
+
+and over the stream samples n = 64 to 16,319
+
+.. code-block:: text
+
+   S = sum of eI(n) dI(n) + eQ(n) dQ(n)     (48 bits, signed)
+   P = sum of dI(n)^2 + dQ(n)^2            (48 bits)
+
+Near the true delay tau, z(n) is close to u(n + D / 2^16 - tau), so e is
+close to the delay error times the derivative of u, and d is close to twice
+that derivative. The delay error in samples is then 2 S / P. The step solve
+computes Q = mul(norm(S, 0, 0), recip(norm(P, 0, 0))) = (mq, eq) and, with
+k = eq + 17, the step in units of 2^-16 samples
+
+.. code-block:: text
+
+   DELTA = mq << k                      for k >= 0
+   DELTA = (mq + 2^(-k-1)) >> -k        for k < 0
+
+clamped to [-32768, 32768]. DELTA is zero when P is zero. The new delay is
+
+.. code-block:: text
+
+   D = clamp(D - DELTA, -2129920, 2064383)
+
+and the interpolator coefficients are formed again from it. Exactly two
+steps are taken, the first after the first gain solve and the second after
+the first step, and the last gain pass and the error pass run at the delay
+after the second step.
+
+The integer lag and the fraction are read from the final delay:
+
+.. code-block:: text
+
+   lag  = (D + 32768) >> 16                 in [-32, 31]
+   F    = D - 65536 lag                     in [-32768, 32767]
+
+``lag`` is output as a signed 8-bit value and ``frac`` is pack(F, -16), in
+[-0.5, 0.5). The integer lag can therefore differ from the correlation
+peak p by one.
+
 Failure
 -------
 
@@ -236,10 +314,12 @@ Failure
 
 * the peak key is zero (every C(d) is zero), which ends the run after the
   correlation,
-* W is zero,
-* G is zero,
-* the inverse gain shift r = -eh lies outside 1 to 32,
+* at either gain solve, W is zero,
+* at either gain solve, G is zero,
+* at either gain solve, the inverse gain shift r = -eh lies outside 1 to 32,
 * X is zero.
+
+A failure at a gain solve ends the run there.
 
 After a failed alignment ``lag``, ``frac``, ``gain_i``, ``gain_q``, ``err``
 and ``z_peak`` are zero and no pass can be requested.
@@ -369,7 +449,11 @@ before. It runs the bit-exact model ``dv/model/hdfe_model_align.py``.
      - 2
 
 The widths of C(d), G, W, X and Ez cover full-scale inputs, which the
-signal does not reach. The error of each stage is its fixed-point result
+signal does not reach. The step sums were not part of that run. Their
+widths cover full-scale inputs as well: abs(e) <= 2^15 and abs(d) <= 2^16
+give abs(S) < 2^46 and P < 2^47 over 16,256 samples, and both are held in
+56 bits. The tables were measured on the first fraction and one gain and
+error pass, before the delay steps were added. The error of each stage is its fixed-point result
 less the floating-point one, relative to the RMS of the floating-point
 result (to one sample for the fractional lag and to the value itself for
 the gain, the error power and the peak).
@@ -418,12 +502,29 @@ Accuracy
 
 The bounds below hold for u of RMS 0.2 with a flat spectrum within
 +-0.068 of the sample rate (the 100 MHz carrier at 737.28 Msps), x equal to
-u, and y equal to g u(n - tau) plus noise that is flat within +-0.15 of the
-sample rate. The true delay is applied to u in the frequency domain, which
-is exact for this periodic, band-limited signal. They hold for gains of
-magnitude 0.25 to 1.5 at any phase, signal-to-noise ratios from 30 to 60 dB,
-delays tau from -31.45 to 30.45 samples, and the whole delays -32 and 31.
-NSR is the noise-to-signal ratio in dB.
+u, and y equal to g u(n - tau) plus noise. The delay is applied either to u
+in the frequency domain, which is exact for a periodic, band-limited
+signal, or by the receiver model of ``dv/model/pa_model.py`` (cubic
+Lagrange delay, gain, phase, white noise and rounding to 16 bits). They hold
+for gains of magnitude 0.25 to 1.5 at any phase, signal-to-noise ratios from
+30 to 60 dB and without noise, and delays tau from -32.45 to 31.45 samples.
+NSR is the power of y less g u(n - tau) over the stream samples, relative
+to the power of g u(n - tau), in dB.
+
+The interpolator filters the noise as well as the signal. With t the
+fraction of tau (tau less its floor) and the exact Lagrange weights
+
+.. code-block:: text
+
+   w(-1) = -t (t - 1) (t - 2) / 6      w(0) = (t + 1) (t - 1) (t - 2) / 2
+   w(1)  = -(t + 1) t (t - 2) / 2      w(2) = (t + 1) t (t - 1) / 6
+
+the noise power gain Gn is the mean of abs(sum over i of w(i)
+exp(j 2 pi f i))^2 over the noise spectrum, which is w(-1)^2 + w(0)^2 +
+w(1)^2 + w(2)^2 for white noise. Gn is 1 at t = 0 and falls to 0.64
+(-1.93 dB) at t = 0.5. For noise within +-0.15 of the sample rate it lies
+within 0.2 dB of 1. NG is NSR + 10 log10(Gn), the noise-to-signal ratio
+that z carries.
 
 .. list-table::
    :header-rows: 1
@@ -431,23 +532,62 @@ NSR is the noise-to-signal ratio in dB.
    * - result
      - bound
    * - ``lag``
-     - tau rounded down or up, and exactly tau for a whole delay of -32 or
-       31 (with ``frac`` zero)
+     - tau rounded to the nearest whole sample (either neighbour when the
+       fraction of tau is within 0.004 of one half)
    * - ``lag`` + ``frac``
-     - within 0.035 samples of tau
+     - within 0.004 samples of tau
    * - gain magnitude
-     - within 0.2 % of abs(g)
+     - within 0.1 % of abs(g)
    * - gain phase
-     - within 0.1 degrees of the phase of g
+     - within 0.05 degrees of the phase of g
    * - ``err`` in dB
-     - at least NSR - 1 dB, and at most 0.5 dB above the power sum of NSR
-       and -42 dB
+     - at least NG - 0.5 dB, and at most 0.5 dB above the power sum of NG
+       and the floor of -65 dB
+   * - ``err`` without noise
+     - at most -65 dB
    * - mean square error of z against u, relative to the power of u
      - the same as ``err``
 
-The fractional lag is limited by the 2,048 correlation samples rather than
-by the arithmetic. Its error reaches about 0.025 samples even without
-noise, which leaves an alignment error floor near -43 dB in ``err``. Near
--32 and 31 the peak can fall on the edge of the searched range, where the
-fraction is zero, so a delay between 30.5 and 31 or between -32 and -31.5
-is aligned only to the whole sample.
+The fractional lag of the parabola is limited by the 2,048 correlation
+samples and errs by up to about 0.035 samples, which alone leaves an error
+floor near -43 dB. A peak at -32 or 31 has no parabola and starts from a
+fraction of zero, up to half a sample off. The first step takes the delay to
+within about 0.01 samples of tau from there and to within 0.001 from the
+parabola, and the second step leaves it within 0.002 samples in every case
+of the table below.
+
+The floor below was measured by ``python3 dv/unit/align/align_floor.py
+exact`` and ``rx``, which carry the arithmetic of this document in NumPy
+apart from the bit-exact model, on the OFDM test signal of
+``dv/model/hdfe_model_adapt.py`` (the actuator input of three symbols) at
+delays of -32.45, -32, -31.15, -12.7, 0, 0.45, 9.3, 20.62, 30.85, 31, 31.4 and
+31.45 samples for the exact delay and -32, -32.3, -31.6, -12.5, 0, 0.25, 0.5,
+0.75, 9.1, 30.6, 31, 31.3 and 31.45 samples for the receiver model, each at
+gains of 0.25, 0.6, 1.0 and 1.5.
+
+.. list-table:: Largest ``err`` without noise (dB)
+   :header-rows: 1
+
+   * - delay applied by
+     - gain 0.25
+     - gain 0.6
+     - gain 1.0
+     - gain 1.5
+   * - frequency domain
+     - -68.2
+     - -71.5
+     - -72.6
+     - -73.1
+   * - receiver model
+     - -66.0
+     - -67.5
+     - -68.1
+     - -68.0
+
+The floor is set by the interpolation error of the cubic interpolator at
+the band edge (the receiver model adds that of its own cubic delay) and, at
+small gains, by the rounding of y to 16 bits. In the same runs with noise,
+``err`` lay between 0.01 dB under and 0.96 dB over NG at a signal-to-noise
+ratio of 60 dB and within 0.03 dB of NG at 40 and 30 dB, and the delay was
+within 0.0013 samples of tau, the gain magnitude within 0.04 % and the
+phase within 0.023 degrees.
