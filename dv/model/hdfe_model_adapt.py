@@ -362,11 +362,14 @@ class AdaptLoop:
     capture_at: int = 40000
     rx_delay: int = 7
     exact: bool = False
+    seed: int = ofdm.DEFAULT_SEED
+    rms: float = STIM_RMS
     log: list = field(default_factory=list)
+    captures: dict = field(default_factory=dict)
 
     def __post_init__(self):
         self.table = TABLES[self.build]
-        self.words, self.tuser = stimulus(self.symbols)
+        self.words, self.tuser = stimulus(self.symbols, seed=self.seed, rms=self.rms)
         self.x_part = actuator_input(self.words)
         self.loop = pa_model.default_loop(self.rx_delay)
 
@@ -403,6 +406,7 @@ class AdaptLoop:
             u, y, pa_out, dpd_sat = self.transmit(live)
             aclr = pa_model.aclr_db(pa_out)
             x_cap, u_cap, y_cap = self.capture(u, y, number)
+            self.captures[number] = x_cap, u_cap, y_cap
             found = align_float(u_cap, y_cap)
             x_stream = x_cap[STREAM_OFFSET:STREAM_OFFSET + STREAM_SAMPLES]
             error = float(np.mean(np.abs(found.z - x_stream) ** 2) / np.mean(np.abs(x_stream) ** 2))

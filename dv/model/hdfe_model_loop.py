@@ -1,13 +1,16 @@
 import argparse
 import pathlib
 import sys
+from dataclasses import dataclass
 
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 import hdfe_model as hm  # noqa: E402
+import hdfe_model_accum as accum  # noqa: E402
 import hdfe_model_adapt as adapt  # noqa: E402
+import hdfe_model_align as align  # noqa: E402
 import ofdm  # noqa: E402
 import pa_model  # noqa: E402
 
@@ -173,6 +176,175 @@ def scaled_pivots(gram):
     return pivots
 
 
+# solver refusal
+
+
+REFUSE_FEW = 1
+REFUSE_EMPTY = 2
+REFUSE_SINGULAR = 3
+REFUSE_NONFINITE = 4
+SMALLEST_PIVOT = 2.0**-125
+
+
+def flush32(values):
+    """FP32 results with subnormals flushed to zero of the same sign."""
+    values = np.asarray(values, np.float32)
+    tiny = (values != 0) & (np.abs(values) < np.float32(2.0**-126))
+    return np.where(tiny, np.copysign(np.float32(0.0), values), values).astype(np.float32)
+
+
+def rsqrt32(value):
+    """Reciprocal square root of the solver: seed table and two Newton steps, in the unit's order."""
+    x = np.asarray(value, dtype=np.float32)
+    bits = x.view(np.uint32)
+    scale = ((bits >> 23) & 0xFF).astype(np.int64) - 127
+    index = ((bits >> 17) & 63).astype(np.int64)
+    middle = 1 + (index + 0.5) / 64
+    seed = np.where(scale % 2 == 0, 2 / np.sqrt(middle), np.sqrt(2 / middle))
+    fraction = np.round(256 * (seed - 1)).astype(np.uint32)
+    exponent = (126 - (scale >> 1)).astype(np.uint32)
+    y = ((exponent << 23) | (fraction << 15)).astype(np.uint32).view(np.float32)
+    half = (bits - np.uint32(1 << 23)).view(np.float32)
+    with np.errstate(over="ignore", invalid="ignore"):
+        for _ in range(2):
+            t = flush32(half * y)
+            t = flush32(t * y)
+            t = flush32(np.float32(1.5) - t)
+            y = flush32(y * t)
+    return y
+
+
+def _factor_rows(work_re, work_im, count, thresholds=None):
+    """Right-looking factorization of the upper triangle in place.
+
+    Returns the reason, the index of the failing pivot (count when none
+    fails), the pivots, their reciprocal square roots and whether every value
+    formed was finite.
+
+    Columns past count - 1 (the cross vector of the solve factorization) are
+    updated but never pivoted. thresholds gives the check factorization's tau.
+    """
+    width = work_re.shape[1]
+    recips = np.zeros(count, np.float32)
+    pivots = np.zeros(count, np.float32)
+    finite = True
+    with np.errstate(over="ignore", invalid="ignore"):
+        for index in range(count):
+            pivot = work_re[index, index]
+            pivots[index] = pivot
+            if not np.isfinite(pivot):
+                return REFUSE_NONFINITE, index, pivots, recips, finite
+            if not pivot > 0 or float(pivot) < SMALLEST_PIVOT:
+                return (REFUSE_SINGULAR if thresholds is not None else REFUSE_NONFINITE), index, pivots, recips, finite
+            if thresholds is not None and not pivot >= thresholds[index]:
+                return REFUSE_SINGULAR, index, pivots, recips, finite
+            recip = rsqrt32(pivot)
+            recips[index] = recip
+            row_re = flush32(recip * work_re[index, index:])
+            row_im = flush32(recip * work_im[index, index:])
+            finite &= bool(np.all(np.isfinite(row_re)) and np.all(np.isfinite(row_im)) and np.isfinite(recip))
+            work_re[index, index:] = row_re
+            work_im[index, index:] = row_im
+            a_re, a_im = row_re[1:count - index], row_im[1:count - index]
+            b_re, b_im = row_re[1:], row_im[1:]
+            # c - conj(a) b: real a_r b_r + a_i b_i, imaginary a_r b_i - a_i b_r, each rounded
+            real = flush32(flush32(np.outer(a_re, b_re)) + flush32(np.outer(a_im, b_im)))
+            imag = flush32(flush32(np.outer(a_re, b_im)) - flush32(np.outer(a_im, b_re)))
+            block = slice(index + 1, count), slice(index + 1, width)
+            upper = np.triu(np.ones(real.shape, bool))
+            new_re = np.where(upper, flush32(work_re[block] - real), work_re[block])
+            new_im = np.where(upper, flush32(work_im[block] - imag), work_im[block])
+            finite &= bool(np.all(np.isfinite(new_re[upper])) and np.all(np.isfinite(new_im[upper])))
+            work_re[block] = new_re
+            work_im[block] = new_im
+    return 0, count, pivots, recips, finite
+
+
+@dataclass
+class SolverOutcome:
+    reason: int
+    pivot: int = -1
+    scaled: float = float("nan")
+    coefs: np.ndarray = None
+
+
+def solver_outcome(entries, num_coef, delta_bits, pivot_bits, min_e_bits, min_n):
+    """Refusal reason of the solver for matrix entries (real bits, imaginary bits), 0 when accepted.
+
+    pivot is the index of the failing pivot of the check factorization, and
+    scaled the smallest scaled pivot d_i / G[i][i] of the loaded check
+    matrix, up to the failing one.
+    """
+    values = np.array([(real, imag) for real, imag in entries[:1024]], dtype=np.uint32).view(np.float32)
+    values = flush32(values)
+    gram_n = num_coef * (num_coef + 1) // 2
+    energy, terms = values[gram_n + num_coef]
+    if not (np.isfinite(energy) and np.isfinite(terms)):
+        return SolverOutcome(REFUSE_NONFINITE)
+    if terms < np.float32(min_n):
+        return SolverOutcome(REFUSE_FEW)
+    min_e = np.uint32(min_e_bits).view(np.float32)
+    if energy < min_e:
+        return SolverOutcome(REFUSE_EMPTY)
+    work_re = np.zeros((num_coef, num_coef + 1), np.float32)
+    work_im = np.zeros((num_coef, num_coef + 1), np.float32)
+    for j in range(num_coef):
+        for i in range(j + 1):
+            work_re[i, j], work_im[i, j] = values[j * (j + 1) // 2 + i]
+    for i in range(num_coef):
+        work_re[i, num_coef], work_im[i, num_coef] = values[gram_n + i]
+    diagonal = work_re.diagonal().copy()
+    trace = F32(0.0)
+    for value in diagonal:
+        trace = f_add(trace, value)
+    if not np.isfinite(trace):
+        return SolverOutcome(REFUSE_NONFINITE)
+    if trace < min_e:
+        return SolverOutcome(REFUSE_EMPTY)
+    pivot = np.uint32(pivot_bits).view(np.float32)
+    delta = np.uint32(delta_bits).view(np.float32)
+    thresholds = flush32(pivot * diagonal)
+    load = f_mul(f_mul(trace, FP32_ONE_OVER[num_coef]), delta)
+
+    # check load eps = ADAPT_PIVOT / 8 on the diagonal, product and sum each rounded once
+    check_load = flush32(pivot * np.float32(0.125))
+    check_re = work_re[:, :num_coef].copy()
+    check_im = work_im[:, :num_coef].copy()
+    with np.errstate(over="ignore", invalid="ignore"):
+        for i in range(num_coef):
+            check_re[i, i] = flush32(check_re[i, i] + flush32(check_load * check_re[i, i]))
+            check_im[i, i] = flush32(check_im[i, i] + flush32(check_load * check_im[i, i]))
+    reason, index, pivots, _, finite = _factor_rows(check_re, check_im, num_coef, thresholds)
+    last = min(index + 1, num_coef)
+    with np.errstate(divide="ignore", invalid="ignore"):
+        scaled = float(np.min(pivots[:last].astype(float) / diagonal[:last].astype(float)))
+    if reason:
+        return SolverOutcome(reason, index, scaled)
+    for i in range(num_coef):
+        work_re[i, i] = f_add(work_re[i, i], load)
+    reason, _, _, recips, solved = _factor_rows(work_re, work_im, num_coef)
+    if reason:
+        return SolverOutcome(reason, -1, scaled)
+
+    # back substitution, c - a b: real a_r b_r - a_i b_i, imaginary a_r b_i + a_i b_r
+    y_re = work_re[:, num_coef].copy()
+    y_im = work_im[:, num_coef].copy()
+    w = np.zeros(num_coef, complex)
+    with np.errstate(over="ignore", invalid="ignore"):
+        for j in reversed(range(num_coef)):
+            w_re = flush32(recips[j] * y_re[j])
+            w_im = flush32(recips[j] * y_im[j])
+            w[j] = complex(float(w_re), float(w_im))
+            a_re, a_im = work_re[:j, j], work_im[:j, j]
+            real = flush32(flush32(a_re * w_re) - flush32(a_im * w_im))
+            imag = flush32(flush32(a_re * w_im) + flush32(a_im * w_re))
+            y_re[:j] = flush32(y_re[:j] - real)
+            y_im[:j] = flush32(y_im[:j] - imag)
+    if not (finite and solved and np.all(np.isfinite(w))):
+        return SolverOutcome(REFUSE_NONFINITE, -1, scaled)
+    return SolverOutcome(0, -1, scaled, w)
+
+
 # bit-exact LUT builder
 
 
@@ -280,6 +452,47 @@ def float_loop(build, pa_name, iterations=5, mu=adapt.MU):
     loop = adapt.AdaptLoop(build, mu=mu)
     loop.loop = pa_model.LoopParams(pa_set(pa_name), loop.loop.rx, loop.loop.seed)
     return loop.run(iterations)
+
+
+# capture matrices of the model loop
+
+
+@dataclass
+class CaptureMatrix:
+    build: str
+    pa: str
+    rms: float
+    seed: int
+    number: int
+    entries: list
+    fail: bool
+
+    @property
+    def label(self):
+        return f"{self.build}_{self.pa}_r{self.rms:g}_s{self.seed}_i{self.number}"
+
+
+def capture_matrices(build, pa_name, rms, seed, numbers=(0, 4), mu=adapt.MU):
+    """Bit-exact matrix images of the loop's captures at the given iterations.
+
+    The loop runs in floating point from the identity tables, and each capture
+    is aligned and accumulated by the bit-exact models with the build's
+    coefficient table.
+    """
+    loop = adapt.AdaptLoop(build, mu=mu, seed=seed, rms=rms)
+    loop.loop = pa_model.LoopParams(pa_set(pa_name), loop.loop.rx, loop.loop.seed)
+    loop.run(max(numbers))
+    found = []
+    for number in numbers:
+        words = [ofdm.complex_to_words(values) for values in loop.captures[number]]
+        aligned = align.align(*words)
+        entries = []
+        if not aligned.fail:
+            result = accum.accumulate(aligned.z, aligned.u, aligned.z_peak, loop.table.map_words(),
+                                      loop.table.delay_words(), build)
+            entries = [tuple(pair) for pair in result.entries]
+        found.append(CaptureMatrix(build, pa_name, rms, seed, number, entries, aligned.fail))
+    return found
 
 
 def main():
