@@ -51,13 +51,13 @@ next alignment. The engine reset clears them to zero.
      - 8,148
    * - first step solve
      - delay step, new delay and interpolator coefficients
-     - 57
+     - 55
    * - second step pass
      - the same at the new delay, with the first inverse gain
      - 8,148
    * - second step solve
      - delay step, final delay and interpolator coefficients
-     - 57
+     - 55
    * - gain pass
      - sums for the gain at the final delay
      - 8,141
@@ -72,11 +72,11 @@ next alignment. The engine reset clears them to zero.
      - error power and peak
      - 44
 
-``done`` is high 49,442 cycles after ``start`` (49,399 for a peak at -32 or
+``done`` is high 49,443 cycles after ``start`` (49,400 for a peak at -32 or
 31). A capture that fails at the correlation ends with ``done`` 8,365
 cycles after ``start``, one that fails at the first gain solve 16,632
-cycles after it, and one that fails at the last gain solve 41,250 cycles
-after it (41,207 for a peak at -32 or 31).
+cycles after it, and one that fails at the last gain solve 41,252 cycles
+after it (41,209 for a peak at -32 or 31).
 
 Scalar arithmetic
 -----------------
