@@ -133,9 +133,17 @@ def align(x_words, u_words, y_words):
         return None
     err = fixed.mul(fixed.norm(error), fixed.recip(fixed.norm(power)))
     lag = (delay + 32768) >> 16
+    peak_power = int(np.max(z_i * z_i + z_q * z_q))
+    size = peak_power.bit_length()
+    if size > 24:
+        peak_power = ((peak_power + (1 << (size - 24)) - 1) >> (size - 24)) << (size - 24)
     return {
         "lag": lag,
         "delay": delay / 65536.0,
+        "registers": (fixed.pack(delay - 65536 * lag, -16), fixed.pack(gain[0], gain[2]),
+                      fixed.pack(gain[1], gain[2]), fixed.pack(err[0], err[2]),
+                      fixed.fp32_bits(float(peak_power) * 2.0**-30)),
+        "z": (z_i, z_q),
         "gain": complex(fixed.bits_fp32(fixed.pack(gain[0], gain[2])), fixed.bits_fp32(fixed.pack(gain[1], gain[2]))),
         "err": fixed.bits_fp32(fixed.pack(err[0], err[2])),
     }
