@@ -120,6 +120,11 @@ def farrow(fraction):
     ]
 
 
+D_LOW = 65536 * LAG_LOW - 32768
+D_HIGH = 65536 * LAG_HIGH + 32767
+DELAY_STEPS = 2
+
+
 @dataclass
 class AlignResult:
     fail: bool
@@ -134,6 +139,8 @@ class AlignResult:
     u: tuple = None
     keys: list = None
     shift: int = 0
+    peak: int = 0
+    delays: list = None
 
     def registers(self):
         """ALIGN_LAG to ALIGN_PEAK as the engine registers show them."""
@@ -151,6 +158,63 @@ class AlignResult:
 
     def gain(self):
         return complex(bits_fp32(self.gain_i), bits_fp32(self.gain_q))
+
+
+def to_steps(quotient, offset):
+    """Mantissa and exponent as a count of 2^-16 samples, clamped to half a sample."""
+    q_m, _, q_e = quotient
+    return min(max(round_shift(q_m, -(q_e + offset)), -32768), 32768)
+
+
+def interpolate(y_i, y_q, delay):
+    """ya(n) of the stream samples at the delay D (units of 2^-16 samples)."""
+    base = delay >> 16
+    taps = farrow(delay & 0xFFFF)
+    index = np.arange(STREAM_FIRST, STREAM_STOP)
+    a_i = np.zeros(len(index), np.int64)
+    a_q = np.zeros(len(index), np.int64)
+    for offset, tap in zip(range(-1, 3), taps):
+        a_i += tap * y_i[index + base + offset]
+        a_q += tap * y_q[index + base + offset]
+    return np.clip((a_i + (1 << 13)) >> 14, -32768, 32767), np.clip((a_q + (1 << 13)) >> 14, -32768, 32767)
+
+
+def gain_solve(ya_i, ya_q, su_i, su_q):
+    """(gain, inverse gain, shift r), or None when the solve fails."""
+    g_i = int(np.dot(ya_i, su_i) + np.dot(ya_q, su_q))
+    g_q = int(np.dot(ya_q, su_i) - np.dot(ya_i, su_q))
+    w_sum = int(np.dot(su_i, su_i) + np.dot(su_q, su_q))
+    if w_sum == 0 or (g_i == 0 and g_q == 0):
+        return None
+    f_gain = mul(norm(g_i, g_q), recip(norm(w_sum)))
+    f_conj = (f_gain[0], -f_gain[1], f_gain[2])
+    inverse = mul(f_conj, recip(mag(f_gain)))
+    shift = -inverse[2]
+    if not 1 <= shift <= 32:
+        return None
+    return f_gain, inverse, shift
+
+
+def normalized(ya_i, ya_q, inverse, shift):
+    h_i, h_q, _ = inverse
+    v_i = ya_i * h_i - ya_q * h_q
+    v_q = ya_i * h_q + ya_q * h_i
+    half = 1 << (shift - 1)
+    return np.clip((v_i + half) >> shift, -Z_LIMIT - 1, Z_LIMIT), np.clip((v_q + half) >> shift, -Z_LIMIT - 1, Z_LIMIT)
+
+
+def delay_step(z_i, z_q, u_i, u_q):
+    """DELTA of one step pass from z and the whole capture's u."""
+    index = np.arange(STREAM_FIRST, STREAM_STOP)
+    e_i = np.clip(z_i - u_i[index], -32768, 32767)
+    e_q = np.clip(z_q - u_q[index], -32768, 32767)
+    d_i = u_i[index + 1] - u_i[index - 1]
+    d_q = u_q[index + 1] - u_q[index - 1]
+    slope = int(np.dot(e_i, d_i) + np.dot(e_q, d_q))
+    energy = int(np.dot(d_i, d_i) + np.dot(d_q, d_q))
+    if energy == 0:
+        return 0
+    return to_steps(mul(norm(slope), recip(norm(energy))), 17)
 
 
 def align(x_words, u_words, y_words):
@@ -173,11 +237,11 @@ def align(x_words, u_words, y_words):
             best = index
     if keys[best] == (0, 0):
         return AlignResult(True, keys=keys)
-    lag = LAG_LOW + best
+    peak = LAG_LOW + best
 
-    # fractional lag
+    # first fractional lag
     mu = 0
-    if LAG_LOW < lag < LAG_HIGH:
+    if LAG_LOW < peak < LAG_HIGH:
         top_e, top_m = keys[best]
 
         def level(index):
@@ -187,45 +251,29 @@ def align(x_words, u_words, y_words):
 
         low = level(best - 1)
         high = level(best + 1)
-        quotient = mul(norm(high - low), recip(norm(2 * top_m - low - high)))
-        q_m, _, q_e = quotient
-        mu = round_shift(q_m, -(q_e + 15))
-        mu = min(max(mu, -32768), 32768)
-    frac = pack(mu, -16)
-
-    # interpolator
-    base = lag - 1 if mu < 0 else lag
-    taps = farrow(mu & 0xFFFF)
-    index = np.arange(STREAM_FIRST, STREAM_STOP)
-    a_i = np.zeros(len(index), np.int64)
-    a_q = np.zeros(len(index), np.int64)
-    for offset, tap in zip(range(-1, 3), taps):
-        a_i += tap * y_i[index + base + offset]
-        a_q += tap * y_q[index + base + offset]
-    ya_i = np.clip((a_i + (1 << 13)) >> 14, -32768, 32767)
-    ya_q = np.clip((a_q + (1 << 13)) >> 14, -32768, 32767)
+        mu = to_steps(mul(norm(high - low), recip(norm(2 * top_m - low - high))), 15)
+    delay = 65536 * peak + mu
+    delays = [delay]
     su_i = u_i[STREAM_FIRST:STREAM_STOP]
     su_q = u_q[STREAM_FIRST:STREAM_STOP]
 
-    # gain
-    g_i = int(np.dot(ya_i, su_i) + np.dot(ya_q, su_q))
-    g_q = int(np.dot(ya_q, su_i) - np.dot(ya_i, su_q))
-    w_sum = int(np.dot(su_i, su_i) + np.dot(su_q, su_q))
-    if w_sum == 0 or (g_i == 0 and g_q == 0):
-        return AlignResult(True, keys=keys)
-    f_gain = mul(norm(g_i, g_q), recip(norm(w_sum)))
-    f_conj = (f_gain[0], -f_gain[1], f_gain[2])
-    h_i, h_q, h_e = mul(f_conj, recip(mag(f_gain)))
-    shift = -h_e
-    if not 1 <= shift <= 32:
-        return AlignResult(True, keys=keys)
+    # first gain, then the delay steps with its inverse gain
+    solved = gain_solve(*interpolate(y_i, y_q, delay), su_i, su_q)
+    if solved is None:
+        return AlignResult(True, keys=keys, peak=peak, delays=delays)
+    _, first_inverse, first_shift = solved
+    for _ in range(DELAY_STEPS):
+        z_i, z_q = normalized(*interpolate(y_i, y_q, delay), first_inverse, first_shift)
+        delay = min(max(delay - delay_step(z_i, z_q, u_i, u_q), D_LOW), D_HIGH)
+        delays.append(delay)
 
-    # aligned stream
-    v_i = ya_i * h_i - ya_q * h_q
-    v_q = ya_i * h_q + ya_q * h_i
-    half = 1 << (shift - 1)
-    z_i = np.clip((v_i + half) >> shift, -Z_LIMIT - 1, Z_LIMIT)
-    z_q = np.clip((v_q + half) >> shift, -Z_LIMIT - 1, Z_LIMIT)
+    # gain at the final delay
+    ya_i, ya_q = interpolate(y_i, y_q, delay)
+    solved = gain_solve(ya_i, ya_q, su_i, su_q)
+    if solved is None:
+        return AlignResult(True, keys=keys, peak=peak, delays=delays)
+    f_gain, inverse, shift = solved
+    z_i, z_q = normalized(ya_i, ya_q, inverse, shift)
 
     # error power and peak
     sx_i = x_i[STREAM_FIRST:STREAM_STOP]
@@ -233,16 +281,18 @@ def align(x_words, u_words, y_words):
     error = int(np.sum((z_i - sx_i) ** 2 + (z_q - sx_q) ** 2))
     x_sum = int(np.dot(sx_i, sx_i) + np.dot(sx_q, sx_q))
     if x_sum == 0:
-        return AlignResult(True, keys=keys)
+        return AlignResult(True, keys=keys, peak=peak, delays=delays)
     err_m, _, err_e = mul(norm(error), recip(norm(x_sum)))
-    peak = int(np.max(z_i * z_i + z_q * z_q))
-    size = peak.bit_length()
+    largest = int(np.max(z_i * z_i + z_q * z_q))
+    size = largest.bit_length()
     if size > 24:
         step = size - 24
-        peak = ((peak + (1 << step) - 1) >> step) << step
-    z_peak = fp32_bits(float(peak) * 2.0**-30)
+        largest = ((largest + (1 << step) - 1) >> step) << step
+    z_peak = fp32_bits(float(largest) * 2.0**-30)
 
+    lag = (delay + 32768) >> 16
+    fraction = delay - 65536 * lag
     return AlignResult(
-        False, lag, mu, frac, pack(f_gain[0], f_gain[2]), pack(f_gain[1], f_gain[2]), pack(err_m, err_e), z_peak,
-        (z_i, z_q), (su_i, su_q), keys, shift,
+        False, lag, fraction, pack(fraction, -16), pack(f_gain[0], f_gain[2]), pack(f_gain[1], f_gain[2]),
+        pack(err_m, err_e), z_peak, (z_i, z_q), (su_i, su_q), keys, shift, peak, delays,
     )

@@ -12,7 +12,7 @@ import ofdm
 import pa_model
 
 SYMBOL = 1024
-PROCESS_CYCLES = 300_000
+PROCESS_CYCLES = 330_000
 SETUP_CYCLES = 60_000
 ABORT_CYCLES = 40_000
 ENG_BUSY = 1
@@ -48,9 +48,9 @@ LOOP_SAMPLES = 3
 
 NOISE_SNR_DB = 40.0
 
-# an alignment takes 24,771 cycles, so its registers are read this long after the
+# an alignment takes 49,443 cycles, so its registers are read this long after the
 # end of capture and the run is then aborted by a path reset to free the buffer
-ALIGN_WAIT = 30_000
+ALIGN_WAIT = 55_000
 STIM_RMS = 0.2
 
 
@@ -296,7 +296,9 @@ def pa_model_times(path):
 # the DAC the delay is 19 + rx delay + fraction - 2 D samples
 ALIGN_CASES = {
     "ends_low": (1, 0.0, 0.85, 0.4, [26, 10]),
-    "ends_high": (12, 0.0, 1.6, -2.2, [0, 19]),
+    "ends_high": (12, 0.0, 1.5, -2.2, [0, 19]),
+    "ends_fraction": (0, 0.7, 1.2, 1.7, [26, 0]),
+    "ends_high_fraction": (12, 0.4, 0.3, -1.0, [0, 7]),
     "fraction": (7, 0.3, 0.5, 2.9, [9, 21]),
     "near_half": (30, 0.45, 1.1, -0.7, [30, 10]),
     "late": (3, 0.85, 0.3, 1.2, [2, 27]),
@@ -326,6 +328,30 @@ def align_run(sim, build, case):
     return RUNS[build, case]
 
 
+DELAY_TOL = 0.004
+HALF_TOL = 0.004
+GAIN_TOL = 0.001
+PHASE_TOL = 0.05
+ERR_MARGIN_DB = 0.5
+FLOOR_DB = -65.0
+
+
+def noise_gain(tau):
+    """Power gain of the exact Lagrange weights on white noise at the fraction of tau."""
+    t = tau - np.floor(tau)
+    weights = [-t * (t - 1) * (t - 2) / 6, (t + 1) * (t - 1) * (t - 2) / 2, -(t + 1) * t * (t - 2) / 2,
+               (t + 1) * t * (t - 1) / 6]
+    return float(np.sum(np.square(weights)))
+
+
+def err_limits(run, result, step, tau, truth):
+    """ALIGN_ERR bounds in dB from the noise-to-signal ratio of y against the true delay and gain."""
+    _, u_words, y_words = capture(result, step)
+    nsr = adapt.noise_to_signal(ofdm.words_to_complex(u_words), ofdm.words_to_complex(y_words), tau, truth)
+    ng_db = 10 * np.log10(nsr * noise_gain(tau))
+    return ng_db - ERR_MARGIN_DB, 10 * np.log10(10 ** (ng_db / 10) + 10 ** (FLOOR_DB / 10)) + ERR_MARGIN_DB
+
+
 @pytest.mark.parametrize("case", list(ALIGN_CASES))
 def test_align_receiver(sim, hdfe_build, case):
     """Lag, fraction, gain and z against the receiver model, and bit for bit against the models."""
@@ -339,49 +365,38 @@ def test_align_receiver(sim, hdfe_build, case):
         lag, estimate = found.lag, found.delay()
         print(f"{hdfe_build} {case} step {step}: true delay {tau:.3f}, lag {lag}, estimate {estimate:.4f}, "
               f"gain {abs(found.gain()):.5f} at {np.degrees(np.angle(found.gain())):.3f} deg")
-        if not align.LAG_LOW <= np.floor(tau + 0.5) <= align.LAG_HIGH:
+        if not align.D_LOW <= round(tau * 65536) <= align.D_HIGH:
             problems.append(f"step {step}: true delay {tau} is outside the searched range")
             continue
-        if lag != int(np.floor(tau + 0.5)):
+        if abs(tau - np.floor(tau) - 0.5) > HALF_TOL and lag != int(np.floor(tau + 0.5)):
             problems.append(f"step {step}: lag {lag}, true delay {tau:.3f}")
-        if align.LAG_LOW < lag < align.LAG_HIGH or tau == round(tau):
-            if abs(estimate - tau) > 0.02:
-                problems.append(f"step {step}: delay {estimate:.4f}, true {tau:.3f}")
-            if abs(abs(found.gain()) / abs(truth) - 1) > 0.005:
-                problems.append(f"step {step}: gain magnitude {abs(found.gain()):.5f}, true {abs(truth):.5f}")
-            turn = np.degrees(np.angle(found.gain() / truth))
-            if abs(turn) > 0.3:
-                problems.append(f"step {step}: gain phase off by {turn:.3f} degrees")
-            z = (found.z[0] + 1j * found.z[1]) / 32768
-            u = (found.u[0] + 1j * found.u[1]) / 32768
-            ratio = 10 * np.log10(np.mean(np.abs(z - u) ** 2) / np.mean(np.abs(u) ** 2))
-            if ratio > -35:
-                problems.append(f"step {step}: z against u at {ratio:.1f} dB")
+        if abs(estimate - tau) > DELAY_TOL:
+            problems.append(f"step {step}: delay {estimate:.4f}, true {tau:.3f}")
+        if abs(abs(found.gain()) / abs(truth) - 1) > GAIN_TOL:
+            problems.append(f"step {step}: gain magnitude {abs(found.gain()):.5f}, true {abs(truth):.5f}")
+        turn = np.degrees(np.angle(found.gain() / truth))
+        if abs(turn) > PHASE_TOL:
+            problems.append(f"step {step}: gain phase off by {turn:.3f} degrees")
+        low, high = err_limits(run, result, step, tau, truth)
+        z = (found.z[0] + 1j * found.z[1]) / 32768
+        u = (found.u[0] + 1j * found.u[1]) / 32768
+        ratio = 10 * np.log10(np.mean(np.abs(z - u) ** 2) / np.mean(np.abs(u) ** 2))
+        if not low <= ratio <= high:
+            problems.append(f"step {step}: z against u at {ratio:.2f} dB, bounds {low:.2f} to {high:.2f}")
     assert not problems, "\n".join(problems)
 
 
-# white noise passes the cubic interpolator with a power gain of 0.71 at a third of a
-# sample and 0.64 at half a sample, so ALIGN_ERR reads low by up to 1.9 dB
-ERR_NOTE = "ALIGN_ERR reads 1.3 to 1.8 dB under the noise-to-signal ratio at fractional delays"
-
-
-@pytest.mark.parametrize(
-    "case",
-    [pytest.param(case, marks=pytest.mark.xfail(strict=True, reason=ERR_NOTE)) if case in ("fraction", "near_half", "past_half")
-     else case for case in ALIGN_CASES],
-)
+@pytest.mark.parametrize("case", list(ALIGN_CASES))
 def test_align_err(sim, hdfe_build, case):
-    """ALIGN_ERR within 1 dB of the noise-to-signal ratio of y against the true delay and gain."""
+    """ALIGN_ERR within the bounds of the accuracy table against the true delay and gain."""
     run, result = align_run(sim, hdfe_build, case)
     truth = run.rx.gain * np.exp(1j * run.rx.phase)
     problems = []
     for step in range(len(run.steps)):
         tau = true_delay(run, result, step)
-        _, u_words, y_words = capture(result, step)
-        expected = 10 * np.log10(adapt.noise_to_signal(ofdm.words_to_complex(u_words),
-                                                       ofdm.words_to_complex(y_words), tau, truth))
+        low, high = err_limits(run, result, step, tau, truth)
         seen = 10 * np.log10(max(fp32(registers(result, f"pre{step}")["ALIGN_ERR"]), 1e-30))
-        print(f"{hdfe_build} {case} step {step}: ALIGN_ERR {seen:.2f} dB, noise-to-signal {expected:.2f} dB")
-        if abs(seen - expected) > 1.0:
-            problems.append(f"step {step}: ALIGN_ERR {seen:.2f} dB, noise-to-signal {expected:.2f} dB")
+        print(f"{hdfe_build} {case} step {step}: ALIGN_ERR {seen:.2f} dB, bounds {low:.2f} to {high:.2f} dB")
+        if not low <= seen <= high:
+            problems.append(f"step {step}: ALIGN_ERR {seen:.2f} dB, bounds {low:.2f} to {high:.2f} dB")
     assert not problems, "\n".join(problems)

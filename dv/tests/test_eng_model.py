@@ -66,62 +66,122 @@ def test_entry_sequence():
 
 # alignment against the documented bounds
 
-
-def delayed_capture(samples, delay, gain, snr_db=40.0, seed=3):
-    """y = gain u(n - delay) + noise, by a windowed sinc, quantized; u and y capture words."""
-    u = samples[CAPTURE_AT - 200:CAPTURE_AT + align.CAP_SAMPLES + 200]
-    rng = np.random.default_rng(seed)
-    noise = abs(gain) * np.sqrt(np.mean(np.abs(u) ** 2)) * 10 ** (-snr_db / 20)
-    y = gain * adapt.delayed(u, delay) + noise * (rng.standard_normal(len(u)) + 1j * rng.standard_normal(len(u))) / np.sqrt(2)
-    cut = slice(200, 200 + align.CAP_SAMPLES)
-    return ofdm.complex_to_words(u[cut]), ofdm.complex_to_words(y[cut])
-
-
-DELAYS = [-32.0, -31.15, -12.7, 0.0, 0.45, 9.3, 20.62, 30.85, 31.0, 31.4]
-
-# white noise passes the cubic interpolator with a gain down to 0.64 near half a sample
-ERR_NOTE = "err reads up to 1.9 dB under the noise-to-signal ratio near half-sample delays"
+DELAY_TOL = 0.004
+HALF_TOL = 0.004
+GAIN_TOL = 0.001
+PHASE_TOL = 0.05
+ERR_MARGIN_DB = 0.5
+FLOOR_DB = -65.0
+GAINS = (0.25, 0.6, 1.0, 1.5)
+SNRS = (None, 60.0, 40.0, 30.0)
+DELAYS = [-32.45, -32.0, -31.6, -31.15, -12.7, 0.0, 0.25, 0.45, 0.5, 9.3, 20.62, 30.6, 30.85, 31.0, 31.4, 31.45]
 
 
-def truth_gain(delay):
-    return (0.25 + 1.75 * abs(np.sin(delay))) * np.exp(0.37j * delay)
+def exact_delay(samples, delay):
+    """samples(n - delay) in the frequency domain, exact for the periodic record."""
+    frequency = np.fft.fftfreq(len(samples))
+    return np.fft.ifft(np.fft.fft(samples) * np.exp(-2j * np.pi * frequency * delay))
+
+
+def noise_gain(delay):
+    """Power gain of the cubic Lagrange weights on white noise at the fraction of the delay."""
+    t = delay - np.floor(delay)
+    weights = [-t * (t - 1) * (t - 2) / 6, (t + 1) * (t - 1) * (t - 2) / 2, -(t + 1) * t * (t - 2) / 2,
+               (t + 1) * t * (t - 1) / 6]
+    return float(np.sum(np.square(weights)))
+
+
+def err_limits(nsr_db, delay):
+    """err bounds in dB: NG - 0.5 up to 0.5 dB over the power sum of NG and the floor."""
+    ng_db = nsr_db + 10 * np.log10(noise_gain(delay))
+    high = 10 * np.log10(10 ** (ng_db / 10) + 10 ** (FLOOR_DB / 10)) + ERR_MARGIN_DB
+    return ng_db - ERR_MARGIN_DB, high
+
+
+def gain_at(delay, index):
+    return GAINS[index] * np.exp(1j * (0.37 * delay + 1.9 * index))
+
+
+def aligned_case(samples, delay, gain, snr_db, seed):
+    """u and y capture words with y = gain u(n - delay) plus white noise, and the NSR of y in dB."""
+    ideal = gain * exact_delay(samples, delay)
+    noisy = ideal.copy()
+    if snr_db is not None:
+        rng = np.random.default_rng(seed)
+        level = abs(gain) * np.sqrt(np.mean(np.abs(samples) ** 2)) * 10 ** (-snr_db / 20)
+        noisy += level * (rng.standard_normal(len(samples)) + 1j * rng.standard_normal(len(samples))) / np.sqrt(2)
+    u_words = window(ofdm.complex_to_words(samples))
+    y_words = window(ofdm.complex_to_words(noisy))
+    stream = slice(align.STREAM_FIRST, align.STREAM_STOP)
+    residual = ofdm.words_to_complex(y_words)[stream] - window(ideal)[stream]
+    nsr_db = 10 * np.log10(np.mean(np.abs(residual) ** 2) / np.mean(np.abs(window(ideal)[stream]) ** 2))
+    return u_words, y_words, nsr_db
+
+
+def alignment_problems(found, delay, gain, nsr_db, snr_db):
+    problems = []
+    if found.fail:
+        return ["alignment failed"]
+    fraction = delay - np.floor(delay)
+    if abs(fraction - 0.5) > HALF_TOL and found.lag != int(np.floor(delay + 0.5)):
+        problems.append(f"lag {found.lag}")
+    if abs(found.delay() - delay) > DELAY_TOL:
+        problems.append(f"lag + frac {found.delay():.5f}")
+    if abs(abs(found.gain()) / abs(gain) - 1) > GAIN_TOL:
+        problems.append(f"gain magnitude {abs(found.gain()):.6f} against {abs(gain):.6f}")
+    turn = np.degrees(np.angle(found.gain() / gain))
+    if abs(turn) > PHASE_TOL:
+        problems.append(f"gain phase off by {turn:.4f} degrees")
+    low, high = err_limits(nsr_db, delay)
+    if snr_db is None:
+        low, high = -np.inf, FLOOR_DB
+    err_db = 10 * np.log10(max(align.bits_fp32(found.err), 1e-30))
+    if not low <= err_db <= high:
+        problems.append(f"err {err_db:.2f} dB outside {low:.2f} to {high:.2f}")
+    z = (found.z[0] + 1j * found.z[1]) / 32768
+    u = (found.u[0] + 1j * found.u[1]) / 32768
+    stream_db = 10 * np.log10(np.mean(np.abs(z - u) ** 2) / np.mean(np.abs(u) ** 2))
+    if not low <= stream_db <= high:
+        problems.append(f"z against u {stream_db:.2f} dB outside {low:.2f} to {high:.2f}")
+    return problems
 
 
 @pytest.mark.parametrize("delay", DELAYS)
 def test_align_bounds(carrier, delay):
-    """Lag, fraction, gain and z of the alignment document's accuracy table on its own kind of stimulus."""
+    """Every bound of the accuracy table at four gains, without noise and at 60, 40 and 30 dB."""
     _, samples = carrier
-    truth = truth_gain(delay)
-    u_words, y_words = delayed_capture(samples, delay, truth)
-    found = align.align(u_words, u_words, y_words)
-    assert not found.fail
-    assert found.lag == int(np.floor(delay + 0.5))
-    if -32 < found.lag < 31 or delay == round(delay):
-        assert abs(found.delay() - delay) <= 0.02
-        assert abs(abs(found.gain()) / abs(truth) - 1) <= 0.005
-        assert abs(np.degrees(np.angle(found.gain() / truth))) <= 0.3
-        z = (found.z[0] + 1j * found.z[1]) / 32768
-        u = (found.u[0] + 1j * found.u[1]) / 32768
-        assert 10 * np.log10(np.mean(np.abs(z - u) ** 2) / np.mean(np.abs(u) ** 2)) <= -35
-    else:
-        assert found.mu == 0
+    problems = []
+    for index in range(len(GAINS)):
+        gain = gain_at(delay, index)
+        for snr_db in SNRS:
+            u_words, y_words, nsr_db = aligned_case(samples, delay, gain, snr_db, seed=index + 7)
+            found = align.align(u_words, u_words, y_words)
+            err_db = 10 * np.log10(max(align.bits_fp32(found.err), 1e-30))
+            label = f"gain {abs(gain):.2f}, SNR {snr_db or 'none'}"
+            print(f"delay {delay}: {label}: lag {found.lag}, lag + frac {found.delay():.5f}, "
+                  f"err {err_db:.2f} dB, NG {nsr_db + 10 * np.log10(noise_gain(delay)):.2f} dB")
+            problems += [f"{label}: {text}" for text in alignment_problems(found, delay, gain, nsr_db, snr_db)]
+    assert not problems, f"delay {delay}:\n" + "\n".join(problems)
 
 
-@pytest.mark.parametrize(
-    "delay",
-    [pytest.param(delay, marks=pytest.mark.xfail(strict=True, reason=ERR_NOTE)) if delay in (0.45, 20.62) else delay
-     for delay in DELAYS if -32 < round(delay) < 31 or delay == round(delay)],
-)
-def test_align_err_bound(carrier, delay):
-    """err within 1 dB of the noise-to-signal ratio of y against the gain."""
-    _, samples = carrier
-    truth = truth_gain(delay)
-    u_words, y_words = delayed_capture(samples, delay, truth)
-    found = align.align(u_words, u_words, y_words)
-    u = ofdm.words_to_complex(u_words)
-    expected = 10 * np.log10(adapt.noise_to_signal(u, ofdm.words_to_complex(y_words), delay, truth))
-    seen = 10 * np.log10(align.bits_fp32(found.err))
-    assert abs(seen - expected) <= 1.0, f"err {seen:.2f} dB, noise-to-signal {expected:.2f} dB"
+def test_align_receiver_floor(carrier):
+    """Without noise, delays by the receiver model across a sample and at both ends stay under the floor."""
+    words, samples = carrier
+    pa = pa_model.PaParams()
+    pa.main[0, 0] = 1.0
+    problems = []
+    # the receiver delays by 1 + fraction samples at an rx delay of zero, and the window shift does the rest
+    for tau in (-32.0, -32.3, -31.6, -12.5, 0.0, 0.25, 0.5, 0.75, 9.1, 30.6, 31.0, 31.3, 31.45):
+        fraction = tau - np.floor(tau)
+        for gain in GAINS:
+            rx = pa_model.RxParams(delay=0, fraction=fraction, gain=gain + 0j, phase=0.8, noise_rms=0.0)
+            y_words = pa_model.rx_run(rx, pa_model.pa_run(pa, samples))
+            found = align.align(window(words), window(words), window(y_words, int(1 - np.floor(tau))))
+            err_db = 10 * np.log10(max(align.bits_fp32(found.err), 1e-30))
+            print(f"receiver delay {tau}: gain {gain}: lag + frac {found.delay():.5f}, err {err_db:.2f} dB")
+            if found.fail or abs(found.delay() - tau) > DELAY_TOL or err_db > FLOOR_DB:
+                problems.append(f"delay {tau}, gain {gain}: lag + frac {found.delay():.5f}, err {err_db:.2f} dB")
+    assert not problems, "\n".join(problems)
 
 
 def test_align_float_agrees(carrier):

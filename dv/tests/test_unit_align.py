@@ -33,17 +33,18 @@ BAND = 0.068
 NOISE_BAND = 0.15
 RMS = 0.2
 PASS_LINE = "TB_ALIGN PASS"
-CYCLE_BUDGET = 30000
-RUN_CYCLES = 24823
-EDGE_RUN_CYCLES = 24780
+CYCLE_BUDGET = 60000
+RUN_CYCLES = 49443
+EDGE_RUN_CYCLES = 49400
 
 # accuracy bounds of doc/alignment.rst
-DELAY_TOL = 0.035
-GAIN_TOL = 0.002
-PHASE_TOL = 0.1
-ERR_LOW_DB = -1.0
-ERR_FLOOR_DB = -42.0
+DELAY_TOL = 0.004
+HALF_TOL = 0.004
+GAIN_TOL = 0.001
+PHASE_TOL = 0.05
 ERR_MARGIN_DB = 0.5
+ERR_FLOOR_DB = -65.0
+GAIN_RANGE = (0.25, 1.5)
 
 
 def fp32(bits):
@@ -73,7 +74,11 @@ class Case:
         y = gain * np.fft.ifft(np.fft.fft(u) * np.exp(-2j * np.pi * freq * tau))
         noise = np.fft.ifft(np.where(np.abs(freq) < NOISE_BAND,
                                      rng.standard_normal(CAP) + 1j * rng.standard_normal(CAP), 0))
-        noise *= np.sqrt(np.mean(np.abs(y) ** 2) * 10 ** (-snr_db / 10) / np.mean(np.abs(noise) ** 2))
+        if snr_db is None:
+            noise[:] = 0
+        else:
+            noise *= np.sqrt(np.mean(np.abs(y) ** 2) * 10 ** (-snr_db / 10) / np.mean(np.abs(noise) ** 2))
+        self.ideal = y * 32768
         self.u = quantize(u)
         self.y = quantize(y + noise)
         if silent == "u":
@@ -169,27 +174,49 @@ def run(binary, name, case, seed, passes=2, abort_at=0, abort_pass=0, reset_at=0
     return parse(directory / "result.txt")
 
 
-def err_bounds(snr_db):
-    """err and the stream error in dB: the noise-to-signal ratio and the alignment floor"""
-    high = 10 * np.log10(10 ** (-snr_db / 10) + 10 ** (ERR_FLOOR_DB / 10)) + ERR_MARGIN_DB
-    return -snr_db + ERR_LOW_DB, high
+def noise_gain(tau):
+    """Mean power gain of the exact Lagrange weights at the fraction of tau over the noise band."""
+    t = tau - np.floor(tau)
+    weights = [-t * (t - 1) * (t - 2) / 6, (t + 1) * (t - 1) * (t - 2) / 2, -(t + 1) * t * (t - 2) / 2,
+               (t + 1) * t * (t - 1) / 6]
+    freq = np.linspace(-NOISE_BAND, NOISE_BAND, 2001)
+    response = sum(weight * np.exp(2j * np.pi * freq * index) for index, weight in zip(range(-1, 3), weights))
+    return float(np.mean(np.abs(response) ** 2))
+
+
+def err_bounds(case):
+    """err and the stream error in dB: NG - 0.5 up to 0.5 dB over the power sum of NG and the floor"""
+    if case.snr_db is None:
+        return -np.inf, ERR_FLOOR_DB
+    stream = slice(FIRST, FIRST + STREAM)
+    ideal = case.ideal[stream]
+    nsr_db = 10 * np.log10(np.mean(np.abs(case.y[stream] - ideal) ** 2) / np.mean(np.abs(ideal) ** 2))
+    ng_db = nsr_db + 10 * np.log10(noise_gain(case.tau))
+    high = 10 * np.log10(10 ** (ng_db / 10) + 10 ** (ERR_FLOOR_DB / 10)) + ERR_MARGIN_DB
+    return ng_db - ERR_MARGIN_DB, high
+
+
+def in_range(case):
+    return GAIN_RANGE[0] <= abs(case.gain) <= GAIN_RANGE[1]
 
 
 def check_estimates(case, result):
     assert result["fail"] == 0
     lag = result["lag"]
-    expected_cycles = EDGE_RUN_CYCLES if lag in (-32, 31) else RUN_CYCLES
+    # the lag phase is shorter for a correlation peak at either end, which the model tells
+    peak = model_align(case).peak
+    expected_cycles = EDGE_RUN_CYCLES if peak in (hdfe_model_align.LAG_LOW, hdfe_model_align.LAG_HIGH) else RUN_CYCLES
     assert result["cycles"] == expected_cycles <= CYCLE_BUDGET, result["cycles"]
+    if not in_range(case):
+        return
     delay = lag + result["frac"]
-    if case.tau in (-32, 31):
-        assert lag == case.tau and result["frac"] == 0.0, (lag, result["frac"])
-    else:
-        assert abs(delay - case.tau) <= DELAY_TOL, (delay, case.tau)
-        assert lag in (np.floor(case.tau), np.ceil(case.tau)), (lag, case.tau)
+    assert abs(delay - case.tau) <= DELAY_TOL, (delay, case.tau)
+    if abs(case.tau - np.floor(case.tau) - 0.5) > HALF_TOL:
+        assert lag == np.floor(case.tau + 0.5), (lag, case.tau)
     gain = result["gain_i"] + 1j * result["gain_q"]
     assert abs(abs(gain) / abs(case.gain) - 1) <= GAIN_TOL, (gain, case.gain)
     assert abs(np.degrees(np.angle(gain / case.gain))) <= PHASE_TOL, (gain, case.gain)
-    low, high = err_bounds(case.snr_db)
+    low, high = err_bounds(case)
     err_db = 10 * np.log10(result["err"])
     assert low <= err_db <= high, (err_db, low, high)
 
@@ -202,21 +229,26 @@ def check_stream(case, result):
     z, u = stream_samples(first)
     expect_u = case.u[FIRST:FIRST + STREAM]
     assert np.array_equal(u, expect_u), "str_u is not the capture's u"
-    error_db = 10 * np.log10(np.mean(np.abs(z - expect_u) ** 2) / np.mean(np.abs(expect_u) ** 2))
-    low, high = err_bounds(case.snr_db)
-    assert low <= error_db <= high, (error_db, low, high)
+    if in_range(case):
+        error_db = 10 * np.log10(np.mean(np.abs(z - expect_u) ** 2) / np.mean(np.abs(expect_u) ** 2))
+        low, high = err_bounds(case)
+        assert low <= error_db <= high, (error_db, low, high)
     peak = max(int(v.real) ** 2 + int(v.imag) ** 2 for v in z)
     reported = result["z_peak"] * 2.0**30
     assert peak <= reported <= peak * (1 + 2.0**-23), (peak, reported)
 
 
+def capture_words(signal):
+    return (signal.real.astype(np.int64) & 0xFFFF) | ((signal.imag.astype(np.int64) & 0xFFFF) << 16)
+
+
+def model_align(case):
+    return hdfe_model_align.align(capture_words(case.x), capture_words(case.u), capture_words(case.y))
+
+
 def check_model(case, result):
     """every result and the stream bit for bit against the reference model"""
-
-    def words(signal):
-        return (signal.real.astype(np.int64) & 0xFFFF) | ((signal.imag.astype(np.int64) & 0xFFFF) << 16)
-
-    model = hdfe_model_align.align(words(case.x), words(case.u), words(case.y))
+    model = model_align(case)
     assert not model.fail
     assert result["lag"] == model.lag
     for key in ("frac", "gain_i", "gain_q", "err", "z_peak"):
@@ -237,6 +269,13 @@ CASES = {
     "near_high_edge": (5, 30.45, gain_of(0.25, 90), 40),
     "low_edge": (6, -32, gain_of(1.2, 180), 40),
     "high_edge": (7, 31, gain_of(0.5, -60), 40),
+    "low_end": (11, -32.45, gain_of(0.8, -20), 40),
+    "low_edge_frac": (12, -32.3, gain_of(1.5, 70), 60),
+    "high_edge_frac": (13, 31.4, gain_of(0.25, -150), 30),
+    "high_end": (14, 31.45, gain_of(1.0, 100), 40),
+    "quiet": (15, 12.5, gain_of(0.6, -75), None),
+    "quiet_low_edge": (16, -32.2, gain_of(0.25, 15), None),
+    "quiet_high_edge": (17, 30.7, gain_of(1.5, -95), None),
     "quarter": (8, 7.25, gain_of(1.5, 135), 30),
     "three_quarter": (9, -5.75, gain_of(0.9, -170), 50),
     "mid_late": (10, 17.62, gain_of(2.0, 10), 40),
@@ -260,7 +299,7 @@ RANDOM_CASES = 12
 
 def random_case(index):
     rng = np.random.default_rng([RANDOM_SEED, index])
-    tau = float(rng.uniform(-31.45, 30.45))
+    tau = float(rng.uniform(-32.45, 31.45))
     gain = gain_of(rng.uniform(0.25, 1.5), rng.uniform(-180, 180))
     return Case(RANDOM_SEED + index, tau, gain, 40)
 
@@ -274,7 +313,10 @@ def test_random(simulator, index):
     check_model(case, result)
 
 
-@pytest.mark.parametrize("abort_at", [1500, 2090, 8380, 9000, 16600, 17000, 24000, 24800])
+# correlation, lag, first gain pass and solve, the step passes and solves, the last gain pass and solve,
+# the error pass and solve
+@pytest.mark.parametrize("abort_at", [1500, 2090, 8380, 9000, 16600, 17000, 24000, 24800, 30000, 33010, 38000,
+                                      41230, 45000, 49420])
 def test_abort_then_clean(simulator, abort_at):
     case = Case(20 + abort_at, 4.4, gain_of(0.8, -40), 40)
     result = run(simulator, f"abort{abort_at}", case, abort_at, abort_at=abort_at)
@@ -298,7 +340,7 @@ def test_abort_in_pass(simulator):
 
 
 # phase in which each capture fails, and the cycle of its done
-FAIL_CYCLES = {"u": 8365, "y": 8365, "faint": 16632, "x": 24823}
+FAIL_CYCLES = {"u": 8365, "y": 8365, "faint": 16632, "x": 49443}
 
 
 @pytest.mark.parametrize("silent", list(FAIL_CYCLES))

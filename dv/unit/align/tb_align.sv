@@ -4,7 +4,7 @@ module tb_align;
 
   localparam int WORDS = `HDFE_CAP_SAMPLES / 8;
   localparam int STREAM = `HDFE_STREAM_SAMPLES;
-  localparam int RUN_LIMIT = 40000;
+  localparam int RUN_LIMIT = 60000;
 
   logic         clk;
   logic         rst_n;
