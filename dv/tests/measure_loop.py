@@ -507,8 +507,9 @@ def built_steps(result):
 # five-iteration target
 
 
-# antennas of the target test in make test, which keeps the CI time; make aclr-loop adapts them all
-CI_ANTS = {"large": [0], "small": [0, 1]}
+# antennas of the target test in make test, one a build to keep the CI time, with the second PA model
+# and an antenna other than 0 in the small build; make aclr-loop adapts every antenna
+CI_ANTS = {"large": [0], "small": [1]}
 
 
 def build_ants(build):

@@ -10,15 +10,12 @@ import pytest
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = ROOT / "build" / "solver" / "unit"
 
+# every solver module by name, so a split of the unit needs no change here
 RTL = [
     "rtl/hdfe_fp_add.v",
     "rtl/hdfe_fp_mul.v",
     "rtl/hdfe_ram_1r1w.v",
-    "rtl/hdfe_solver_cmac.v",
-    "rtl/hdfe_solver_dp.v",
-    "rtl/hdfe_solver_mem.v",
-    "rtl/hdfe_solver_rsqrt.v",
-    "rtl/hdfe_solver.v",
+    *sorted(str(path.relative_to(ROOT)) for path in (ROOT / "rtl").glob("hdfe_solver*.v")),
     "rtl/check/hdfe_solver_check.sv",
     "dv/unit/solver/tb_solver.sv",
 ]
