@@ -258,6 +258,11 @@ module hdfe_ne_accum #(
   wire [ACC_W-1:0] head_im;
   wire shift = (state_reg == ST_WRITE);
 
+  // the lanes register their own copy of the write state
+  wire settle_done = (state_reg == ST_SETTLE) && !fill_active;
+  wire write_more = (state_reg == ST_WRITE) && !last_step;
+  wire shift_next = rst_n && !kill && (settle_done || write_more);
+
   hdfe_ne_front u_front (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -295,7 +300,8 @@ module hdfe_ne_accum #(
 
   hdfe_ne_grid #(
       .NUM_COEF (NUM_COEF),
-      .NUM_LANES(NUM_LANES)
+      .NUM_LANES(NUM_LANES),
+      .TILE     (TILE)
   ) u_grid (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -305,7 +311,7 @@ module hdfe_ne_accum #(
       .slot_valid(slot_valid),
       .slot_last (slot_last),
       .slots     (slots),
-      .shift     (shift),
+      .shift_next(shift_next),
       .acc_last  (acc_last),
       .head_re   (head_re),
       .head_im   (head_im)

@@ -2,7 +2,8 @@
 
 module hdfe_ne_grid #(
     parameter integer NUM_COEF  = 40,
-    parameter integer NUM_LANES = 64
+    parameter integer NUM_LANES = 64,
+    parameter integer TILE      = 8
 ) (
     input  wire                                    clk,
     input  wire                                    rst_n,
@@ -12,7 +13,7 @@ module hdfe_ne_grid #(
     input  wire                                    slot_valid,
     input  wire                                    slot_last,
     input  wire [(NUM_COEF+1)*`HDFE_NE_SLOT_W-1:0] slots,
-    input  wire                                    shift,
+    input  wire                                    shift_next,
     output wire                                    acc_last,
     output wire [              `HDFE_NE_ACC_W-1:0] head_re,
     output wire [              `HDFE_NE_ACC_W-1:0] head_im
@@ -28,21 +29,6 @@ module hdfe_ne_grid #(
   localparam integer DEPTH = 4;
 
   // entry sequence: off-diagonal tiles, then diagonal triangles
-
-  function integer tile_size;
-    input integer lanes;
-    integer size;
-    integer step;
-    begin
-      size = 1;
-      for (step = 0; step < 8; step = step + 1) begin
-        if ((4 * size * size) <= lanes) size = 2 * size;
-      end
-      tile_size = size;
-    end
-  endfunction
-
-  localparam integer TILE = tile_size(NUM_LANES);
   localparam integer BLOCKS = NUM_COEF / TILE;
   localparam integer TILE_ENTRIES = (BLOCKS * (BLOCKS - 1) / 2) * TILE * TILE;
   localparam integer TRIANGLE = TILE * (TILE + 1) / 2;
@@ -144,7 +130,7 @@ module hdfe_ne_grid #(
     end
   end
 
-  wire add = valid_reg[DEPTH-1];
+  wire add_next = valid_reg[DEPTH-2];
   wire [(NUM_COEF+2)*SW-1:0] operands = {{SW{1'b0}}, slots};
   wire [ACC_W-1:0] chain_re[0:CHAIN];
   wire [ACC_W-1:0] chain_im[0:CHAIN];
@@ -160,6 +146,10 @@ module hdfe_ne_grid #(
       wire [PASS_SLOTS*SW-1:0] pick_y;
       reg  [           SW-1:0] x_reg;
       reg  [           SW-1:0] y_reg;
+      reg                      clear_reg;
+      reg                      add_reg;
+      reg                      shift_reg;
+      reg  [              3:0] pass_reg;
 
       for (pass = 0; pass < PASS_SLOTS; pass = pass + 1) begin : g_pass
         localparam integer SLOT_X = lane_x(pass, lane);
@@ -168,17 +158,31 @@ module hdfe_ne_grid #(
         assign pick_y[pass*SW+:SW] = operands[SLOT_Y*SW+:SW];
       end
 
-      // the pass index is held for the whole pass
+      // lane control
       always @(posedge clk) begin
-        x_reg <= pick_x[pass_index*SW+:SW];
-        y_reg <= pick_y[pass_index*SW+:SW];
+        if (!rst_n || kill) begin
+          add_reg   <= 1'b0;
+          shift_reg <= 1'b0;
+        end else begin
+          add_reg   <= add_next;
+          shift_reg <= shift_next;
+        end
+      end
+
+      // the lanes are idle in the cycle after a clear, and the pass index
+      // is held for the whole pass, so both can arrive a cycle late
+      always @(posedge clk) begin
+        clear_reg <= clear;
+        pass_reg  <= pass_index;
+        x_reg     <= pick_x[pass_reg*SW+:SW];
+        y_reg     <= pick_y[pass_reg*SW+:SW];
       end
 
       hdfe_ne_lane u_lane (
           .clk    (clk),
-          .clear  (clear),
-          .add    (add),
-          .shift  (shift),
+          .clear  (clear_reg),
+          .add    (add_reg),
+          .shift  (shift_reg),
           .x      (x_reg),
           .y      (y_reg),
           .next_re(chain_re[lane+1]),
