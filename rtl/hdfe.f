@@ -51,7 +51,6 @@ rtl/hdfe_ne_front.v
 rtl/hdfe_ne_grid.v
 rtl/hdfe_ne_lane.v
 rtl/hdfe_ne_mul.v
-rtl/hdfe_ne_sqrt.v
 rtl/hdfe_obs_capbuf.v
 rtl/hdfe_obs_capture.v
 rtl/hdfe_obs_sched.v
@@ -71,6 +70,7 @@ rtl/hdfe_solver_cmac.v
 rtl/hdfe_solver_dp.v
 rtl/hdfe_solver_mem.v
 rtl/hdfe_solver_rsqrt.v
+rtl/hdfe_sqrt.v
 rtl/hdfe_top.v
 rtl/hdfe_tx_ingress.v
 rtl/hdfe_tx_output.v

@@ -124,8 +124,13 @@ module hdfe_ne_front (
   wire [SQ_W-PW-1:0] pow_2_full = power_round[SQ_W-1:PW];
   reg [PW-1:0] pow_2_reg[0:A2_DELAY-1];
 
-  hdfe_ne_sqrt u_sqrt (
+  hdfe_sqrt #(
+      .RAD_W(SQ_W),
+      .OUT_W(PW)
+  ) u_sqrt (
       .clk        (clk),
+      .rst_n      (rst_n),
+      .adv        (1'b1),
       .radicand_in(power_reg),
       .root_out   (pow_1)
   );

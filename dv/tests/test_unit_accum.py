@@ -19,7 +19,7 @@ import pa_model  # noqa: E402
 RTL = [
     "rtl/hdfe_ne_accum.v",
     "rtl/hdfe_ne_front.v",
-    "rtl/hdfe_ne_sqrt.v",
+    "rtl/hdfe_sqrt.v",
     "rtl/hdfe_ne_basis.v",
     "rtl/hdfe_ne_grid.v",
     "rtl/hdfe_ne_lane.v",

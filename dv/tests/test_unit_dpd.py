@@ -14,6 +14,7 @@ RTL = [
     "rtl/hdfe_dpd_basis.v",
     "rtl/hdfe_dpd_basis_index.v",
     "rtl/hdfe_dpd_mag.v",
+    "rtl/hdfe_sqrt.v",
     "rtl/hdfe_dpd_actuator.v",
     "rtl/hdfe_dpd_lut_lane.v",
     "rtl/hdfe_dpd_lut_port.v",

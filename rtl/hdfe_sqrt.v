@@ -1,8 +1,10 @@
-module hdfe_ne_sqrt #(
-    parameter integer RAD_W = 36,
-    parameter integer OUT_W = 17
+module hdfe_sqrt #(
+    parameter integer RAD_W = 32,
+    parameter integer OUT_W = 16
 ) (
     input  wire             clk,
+    input  wire             rst_n,
+    input  wire             adv,
     input  wire [RAD_W-1:0] radicand_in,
     output wire [OUT_W-1:0] root_out
 );
@@ -44,9 +46,15 @@ module hdfe_ne_sqrt #(
       wire [ROOT_W-1:0] root_b = {root_a[ROOT_W-2:0], take_b};
 
       always @(posedge clk) begin
-        radicand_reg  <= {radicand[stage][RAD_W-5:0], 4'b0000};
-        remainder_reg <= rem_b[REM_W-1:0];
-        root_reg      <= root_b;
+        if (!rst_n) begin
+          radicand_reg  <= {RAD_W{1'b0}};
+          remainder_reg <= {REM_W{1'b0}};
+          root_reg      <= {ROOT_W{1'b0}};
+        end else if (adv) begin
+          radicand_reg  <= {radicand[stage][RAD_W-5:0], 4'b0000};
+          remainder_reg <= rem_b[REM_W-1:0];
+          root_reg      <= root_b;
+        end
       end
 
       assign radicand[stage+1]  = radicand_reg;
@@ -63,7 +71,11 @@ module hdfe_ne_sqrt #(
   reg [OUT_W-1:0] root_reg;
 
   always @(posedge clk) begin
-    root_reg <= (rounded > {1'b0, ROOT_MAX}) ? ROOT_MAX[OUT_W-1:0] : rounded[OUT_W-1:0];
+    if (!rst_n) begin
+      root_reg <= {OUT_W{1'b0}};
+    end else if (adv) begin
+      root_reg <= (rounded > {1'b0, ROOT_MAX}) ? ROOT_MAX[OUT_W-1:0] : rounded[OUT_W-1:0];
+    end
   end
 
   assign root_out = root_reg;
