@@ -340,6 +340,14 @@ protocol error flagged by ``hdfe_ne_accum_check``.
 Without gaps an accumulation therefore takes P (16,292 + L + A) + 11
 cycles from ``start`` to ``done``, which ``cycles`` reports.
 
+Every lane registers its own copy of the lane controls: clear, add, the
+write-back shift and the pass index. The shift is decoded from the next
+state and the add is taken one stage earlier in the term pipeline, so both
+copies act in the same cycle as a shared signal would, and the intervals
+above do not change. Clear and the pass index reach the lanes one cycle
+after ``start`` and after the pass index changes. No term reaches the
+lanes that early, so the delay has no effect on the sums.
+
 .. list-table::
    :header-rows: 1
 

@@ -58,6 +58,15 @@ processed, and by the antenna losing engine ownership of its banks or
 having ``ADAPT_CTRL`` bit 0 cleared (both unless the run is in matrix-only
 mode). ``ENG_ABORTS`` counts aborted runs.
 
+An aborted run changes no iteration state and no adaptation status
+register other than ``ENG_ABORTS``. A run that is aborted in its
+evaluation leaves the antenna in state 2, so the next finished capture of
+the antenna is evaluated against the same e0, and ``ADAPT_ERR`` keeps its
+value. A path soft reset in the cycle in which the builder requests its
+flip aborts the run, and the commit engine refuses the request at once
+with the flip-refused bit, so the antenna stays in state 0 and neither
+``ADAPT_ITER`` nor ``ADAPT_STALE`` counts.
+
 Cycles are counted from the cycle after the capture's last sample is
 written (the end of capture). A capture whose last sample is written in
 cycle t and whose accumulator reports its last entry written in cycle d

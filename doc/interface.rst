@@ -276,8 +276,10 @@ Global registers
      - solver refused a matrix
    * - 29
      - rollback requested
+   * - 30
+     - slot label lost on any antenna (see the observation chapter)
 
-Bits for antennas beyond ``NUM_ANT`` and reserved bits read zero.
+Bits for antennas beyond ``NUM_ANT`` and reserved bits (31) read zero.
 ``irq`` is high while any ``IRQ_PENDING`` bit is set. An event in the same
 cycle as a write of one to its bit leaves the bit set.
 
@@ -306,7 +308,8 @@ Antenna a's block starts at 0x1000 + 0x400 a.
      - RW
      - 1:0 ``MODE`` (0 tag, 1 next start of symbol, 2 next sample),
        4 ``FLIP``, 8 ``REQUEST`` (write one), 9 ``CANCEL`` (write one);
-       reads return the pending mode and flip bit
+       reads return the mode and flip bit of the pending software
+       commit, and zero while none is pending
    * - 0x104
      - ``TAG_LO``
      - RW
@@ -396,7 +399,7 @@ Antenna a's block starts at 0x1000 + 0x400 a.
        ``NUM_COEF`` / 4 read zero and ignore writes. Writes answer
        ``pslverr`` while the engine owns the antenna's LUT banks or a run
        of the antenna is in progress. Bit 7 of each byte reads zero.
-       Reset 0.
+       Reset to the default table below.
    * - 0x1C0 to 0x1FC
      - adaptation status
      - RO
@@ -420,6 +423,8 @@ Settings group
 The shadow group is at offsets 0x000 to 0x034 and the active group at
 0x080 to 0x0B4. The hardware reset loads both with the defaults below.
 Group offsets 0x038 and 0x03C are reserved and answer with ``pslverr``.
+Bits that the table does not list are not stored: they read zero in
+both groups, and writes to them are ignored.
 
 .. list-table::
    :header-rows: 1
@@ -455,16 +460,16 @@ Group offsets 0x038 and 0x03C are reserved and answer with ``pslverr``.
        bits
    * - 0x18
      - ``DPD_DELAY0``
-     - 0x4444_4444
+     - see below
      - LUTs 0 to 3, one byte each: 2:0 signal delay m, 6:4 envelope
        delay e
    * - 0x1C
      - ``DPD_DELAY1``
-     - 0x4444_4444
+     - see below
      - LUTs 4 to 7
    * - 0x20
      - ``DPD_DELAY2``
-     - 0x4444_4444
+     - see below
      - LUTs 8 to 11 (large build; reads zero and ignores writes in the
        small build)
    * - 0x24
@@ -495,6 +500,69 @@ A cancellation pulse is centred on tap 128. Half length h plays taps
 zero. The delays m and e count samples within an 8-sample window whose
 centre tap is 4.
 
+Default coefficient set
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The hardware reset loads every antenna with the coefficient set that the
+closed-loop measurements use: the ``DPD_DELAY`` words of the settings
+group (shadow and active) and the ``COEF_MAP`` words below. ``COEF_MAP``
+words that are not listed reset to zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - large build
+     - small build
+   * - ``DPD_DELAY0``
+     - 0x7766_5544
+     - 0x3366_5544
+   * - ``DPD_DELAY1``
+     - 0x7665_5433
+     - 0x5665_4554
+   * - ``DPD_DELAY2``
+     - 0x3467_5645
+     - 0 (not stored)
+   * - ``COEF_MAP0``
+     - 0x3020_1000
+     - 0x3020_1000
+   * - ``COEF_MAP1``
+     - 0x0160_5040
+     - 0x0160_5040
+   * - ``COEF_MAP2``
+     - 0x4131_2111
+     - 0x0231_2111
+   * - ``COEF_MAP3``
+     - 0x3222_1202
+     - 0x1303_2212
+   * - ``COEF_MAP4``
+     - 0x0423_1303
+     - 0x2515_2414
+   * - ``COEF_MAP5``
+     - 0x2515_2414
+     - 0x2717_2616
+   * - ``COEF_MAP6``
+     - 0x3626_1635
+     - 0
+   * - ``COEF_MAP7``
+     - 0x2818_2717
+     - 0
+   * - ``COEF_MAP8``
+     - 0x3929_1938
+     - 0
+   * - ``COEF_MAP9``
+     - 0x2B1B_2A1A
+     - 0
+
+In the large build LUTs 0 to 11 have the delays (m, e) (4, 4), (5, 5),
+(6, 6), (7, 7), (3, 3), (4, 5), (5, 6), (6, 7), (5, 4), (6, 5), (7, 6) and
+(4, 3), and carry powers 0 to 6, 0 to 4, 0 to 3, 0 to 2, 0 to 2, 1 to 3,
+1 to 3, 1 to 2, 1 to 3, 1 to 3, 1 to 2 and 1 to 2. In the small build LUTs
+0 to 7 have the delays (4, 4), (5, 5), (6, 6), (3, 3), (4, 5), (5, 4),
+(5, 6) and (6, 5), and carry powers 0 to 6, 0 to 3, 0 to 2, 0 to 1 and
+1 to 2 for each of the last four. Coefficients are numbered by LUT and
+then by power.
+
 Observation registers
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -509,7 +577,8 @@ Observation registers
      - ``OBS_CTRL``
      - RW
      - 0 continuous captures, 1 single-shot request (write one, reads
-       zero), 2 hold
+       zero), 2 hold, 3 clear ``OBS_STATUS`` bit 6 (write one, reads
+       zero)
    * - 0x0404
      - ``OBS_SETTLE``
      - RW
@@ -518,7 +587,8 @@ Observation registers
      - ``OBS_STATUS``
      - RO
      - 0 capture running, 1 buffer holds a finished capture, 2 held,
-       3 TDD pattern aligned, 5:4 antenna selected
+       3 TDD pattern aligned, 5:4 antenna selected, 6 a slot label has
+       been lost (sticky)
    * - 0x040C
      - ``CAP_TAG``
      - RO
@@ -563,8 +633,13 @@ Observation registers
      - one word a slot, bit s set when symbol s of that slot is downlink
 
 The discard reason codes are 1 epoch change, 2 antenna muted or
-ramping, 3 path stall, 4 observation gap, 5 symbol that is not downlink
-and 6 soft reset.
+ramping, 3 path stall, 4 observation gap, 5 symbol that is not downlink,
+6 soft reset and 7 slot labels lost.
+
+``OBS_STATUS`` bit 6 is set when any antenna loses a slot label, in the
+same edge as ``IRQ_STATUS`` bit 30. It is cleared by the hardware reset
+and by writing one to ``OBS_CTRL`` bit 3. A loss in the cycle of that
+write leaves the bit set. The engine soft reset does not clear it.
 
 Adaptation engine registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -607,8 +682,8 @@ answer a write with ``pslverr``, and fields not listed read zero.
    * - 0x0810
      - ``ADAPT_MARGIN``
      - RW
-     - 0x3FA0_0000
-     - error power rise that causes a rollback, as a ratio, FP32 (1.25)
+     - 0x4080_0000
+     - error power rise that causes a rollback, as a ratio, FP32 (4.0)
    * - 0x0814
      - ``ADAPT_CEIL``
      - RW
@@ -781,9 +856,12 @@ rejected in the cycle after the APB write, so no later bus access sees it
 pending.
 
 One software commit per antenna may be pending or in flight. A request
-while one is pending or in flight, a request with ``MODE`` 3, or a write
-that sets both ``REQUEST`` and ``CANCEL`` gets ``pslverr``, sets the
-antenna's refused bit and changes nothing. ``CANCEL`` drops a pending
+while one is pending or in flight, a request with ``MODE`` 3, a write
+that sets both ``REQUEST`` and ``CANCEL``, or a write of ``REQUEST`` whose
+``pstrb`` does not select byte 0 gets ``pslverr``, sets the antenna's
+refused bit and changes nothing. ``CANCEL`` needs only byte 1. A write
+that selects byte 0 alone changes nothing, because ``MODE`` and ``FLIP``
+are taken only with a request. ``CANCEL`` drops a pending
 commit. It has no effect on a commit in flight or when nothing is
 pending, and completes without error. A request written while the
 antenna's path is held in soft reset stays pending and can land on the
@@ -800,7 +878,8 @@ flip. While software owns the LUT banks, a software commit with ``FLIP``
 set also toggles the active bank on the sample where it lands, and the
 sample carries the flip bit. While the engine owns the banks, a software
 request with ``FLIP`` set gets ``pslverr``, sets the flip-refused bit and
-changes nothing.
+changes nothing. A request that is refused for this reason and for one of
+the reasons of the refused bit sets both bits in the same cycle.
 
 The adaptation engine has its own request slot per antenna, so an engine
 flip can be pending or land while a software commit is pending. An engine
@@ -808,8 +887,9 @@ flip carries the epoch and the live bank it expects. It lands on the next
 accepted sample, and it is refused at landing, with the flip-refused bit
 set and nothing changed, if the epoch or the live bank differ from what it
 carries, or if a software commit lands on the same sample. An engine flip
-request is refused at once while software owns the banks or while the
-engine slot holds a flip that is pending or in flight. A pending engine
+request is refused at once while software owns the banks, while the
+antenna's path is in soft reset, or while the engine slot holds a flip
+that is pending or in flight. A pending engine
 flip that is dropped by a path soft reset is also refused. Engine flips do
 not set the landed bit. A landed engine
 flip toggles the active bank, increments the epoch and is in flight until

@@ -98,9 +98,27 @@ then, and the label travels with the samples in a queue of four entries
 per antenna. When the start of slot reaches the tap, the label becomes the
 slot of the antenna's tap. A symbol is thus judged by the pattern word of
 the slot its samples belong to, however long the path stalls or its input
-pauses. The queue needs a slot to span more than 150 input samples, and
-shorter slots are not supported. The antenna's path reset empties its
-queue.
+pauses.
+
+A start of slot accepted in cycle t enters the queue in cycle t + 2, and
+the oldest label leaves the queue in every cycle in which a start of slot
+reaches the tap. Four labels fit, which covers slots longer than 150
+input samples. A start of slot that enters while four labels are queued
+and none leaves in that cycle is not queued, and its label is lost. While
+the antenna has lost labels, every later start of slot is not queued
+either and its label is also lost. A start of slot that reaches the tap
+while the queue is empty takes no index, so the symbols of a slot whose
+label was lost count as not downlink. The labels of the antenna stay lost
+until the last start of slot with a lost label has reached the tap, and
+then queueing resumes.
+
+The antenna's ``label_lost`` output is high from the cycle after its
+first label is lost up to and including the cycle in which the last
+start of slot with a lost label reaches the tap. ``ev_label_lost`` is high
+for one cycle in the cycle after an antenna whose labels were not lost
+loses a label, and sets ``IRQ_STATUS`` bit 30 and ``OBS_STATUS`` bit 6
+(see the interface specification). The antenna's path reset empties its
+queue and ends the loss.
 
 Symbol index
 ~~~~~~~~~~~~
@@ -228,6 +246,9 @@ compared with the value in cycle c.
      - a symbol start at the tap of a that is not downlink (including an
        unknown symbol index)
      - c + 1 to c + 8191
+   * - 7 slot labels lost
+     - ``label_lost`` of a high
+     - c to c + 8191
 
 When several conditions hold in one cycle the reason is the first in the
 table. Conditions are compared in the cycle after they occur, except
@@ -323,18 +344,19 @@ Resets
      - keeps
    * - ``hw_rst_n``
      - schedule state, a running capture (without an event), slot alignment
-       and counter, symbol indexes, tag registers, ``CAP_REASON``,
-       counters, ``OBS_STATUS`` bit 1
+       and counter, symbol indexes, slot label queues and losses, tag
+       registers, ``CAP_REASON``, counters, ``OBS_STATUS`` bits 1 and 6
      - buffer contents (unknown after power-up)
    * - ``rst_n`` (engine)
      - schedule state (idle, ``obs_ant_sel`` 0, switch not settled),
        pending single-shot request, a running capture (discarded,
        reason 6)
-     - slot alignment and counter, symbol indexes, tag registers,
-       ``CAP_REASON``, counters, ``OBS_STATUS`` bit 1, buffer contents
+     - slot alignment and counter, symbol indexes, slot label queues and
+       losses, tag registers, ``CAP_REASON``, counters, ``OBS_STATUS``
+       bits 1 and 6, buffer contents
    * - ``path_rst_n`` of antenna a
-     - the symbol index of a, a running capture of a (discarded,
-       reason 6)
+     - the symbol index, slot label queue and label loss of a, a running
+       capture of a (discarded, reason 6)
      - everything else
 
 ``rst_n`` of these modules is the AND of the hardware reset and the
@@ -414,6 +436,14 @@ slice.
      - out
      - 1
      - the slot counter is aligned
+   * - ``label_lost``
+     - out
+     - ``NUM_ANT``
+     - the antenna's slot labels are lost
+   * - ``ev_label_lost``
+     - out
+     - 1
+     - one-cycle event, a first label is lost on any antenna
 
 ``hdfe_obs_capture``
 ~~~~~~~~~~~~~~~~~~~~
@@ -454,10 +484,14 @@ slice.
      - 64, 1, 1
      - observation stream
    * - ``ant_sel``, ``settling``, ``armed``, ``sym_dl``, ``sym_other``,
-       ``aligned``
+       ``aligned``, ``label_lost``, ``ev_label_lost``
      - in
-     - 2, 1, 1, 1, 1, 1
+     - 2, 1, 1, 1, 1, 1, ``NUM_ANT``, 1
      - from the schedule
+   * - ``lost_clear``
+     - in
+     - 1
+     - a write of one to ``OBS_CTRL`` bit 3
    * - ``capture_start``, ``capture_end``, ``capture_done``,
        ``buffer_full``
      - out
