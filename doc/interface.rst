@@ -887,9 +887,8 @@ flip carries the epoch and the live bank it expects. It lands on the next
 accepted sample, and it is refused at landing, with the flip-refused bit
 set and nothing changed, if the epoch or the live bank differ from what it
 carries, or if a software commit lands on the same sample. An engine flip
-request is refused at once while software owns the banks, while the
-antenna's path is in soft reset, or while the engine slot holds a flip
-that is pending or in flight. A pending engine
+request is refused at once while software owns the banks or while the
+engine slot holds a flip that is pending or in flight. A pending engine
 flip that is dropped by a path soft reset is also refused. Engine flips do
 not set the landed bit. A landed engine
 flip toggles the active bank, increments the epoch and is in flight until

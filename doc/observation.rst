@@ -443,7 +443,8 @@ slice.
    * - ``ev_label_lost``
      - out
      - 1
-     - one-cycle event, a first label is lost on any antenna
+     - one-cycle event for ``IRQ_STATUS`` bit 30 and ``OBS_STATUS`` bit 6,
+       both kept by the register file
 
 ``hdfe_obs_capture``
 ~~~~~~~~~~~~~~~~~~~~
@@ -484,14 +485,10 @@ slice.
      - 64, 1, 1
      - observation stream
    * - ``ant_sel``, ``settling``, ``armed``, ``sym_dl``, ``sym_other``,
-       ``aligned``, ``label_lost``, ``ev_label_lost``
+       ``aligned``, ``label_lost``
      - in
-     - 2, 1, 1, 1, 1, 1, ``NUM_ANT``, 1
+     - 2, 1, 1, 1, 1, 1, ``NUM_ANT``
      - from the schedule
-   * - ``lost_clear``
-     - in
-     - 1
-     - a write of one to ``OBS_CTRL`` bit 3
    * - ``capture_start``, ``capture_end``, ``capture_done``,
        ``buffer_full``
      - out
