@@ -1,3 +1,6 @@
+import re
+from pathlib import Path
+
 import numpy as np
 import pytest
 
@@ -249,3 +252,24 @@ def test_closed_loop_target(build):
     assert -33.5 < log[0].aclr < -31.0
     assert log[-1].aclr < -45.0
     assert all(item.action != "rollback" for item in log)
+
+
+def documented_coefficient_set():
+    """{register: (large, small)} from the table "Default coefficient set" of doc/interface.rst."""
+    text = (Path(__file__).resolve().parents[2] / "doc" / "interface.rst").read_text()
+    section = text.split("Default coefficient set\n", 1)[1].split("\n\n\n", 1)[0]
+    rows = re.findall(r"\* - ``(\w+)``\n\s+- (\S+)[^\n]*\n\s+- (\S+)", section)
+    assert rows, "no table under Default coefficient set"
+    return {name: tuple(int(value.replace("_", ""), 0) for value in values) for name, *values in rows}
+
+
+def test_default_coefficient_set():
+    """The model's coefficient tables are the reset values that doc/interface.rst gives."""
+    documented = documented_coefficient_set()
+    for column, build in enumerate(("large", "small")):
+        table = adapt.TABLES[build]
+        words = {f"DPD_DELAY{index}": word for index, word in enumerate(table.delay_words())}
+        words.update({f"COEF_MAP{index}": word for index, word in enumerate(table.map_words()) if index < 10})
+        for name, values in documented.items():
+            assert words[name] == values[column], f"{build}: {name} 0x{words[name]:08x}, document 0x{values[column]:08x}"
+        assert len(documented) == 13
