@@ -12,16 +12,9 @@ import hdfe_model_align
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("HDFE_ALIGN_BUILD", ROOT / "build" / "align"))
 
+# every alignment module by name, so a new module of the unit needs no change here
 RTL = [
-    "rtl/hdfe_align.v",
-    "rtl/hdfe_align_window.v",
-    "rtl/hdfe_align_corr.v",
-    "rtl/hdfe_align_peak.v",
-    "rtl/hdfe_align_fpu.v",
-    "rtl/hdfe_align_solve.v",
-    "rtl/hdfe_align_farrow.v",
-    "rtl/hdfe_align_square.v",
-    "rtl/hdfe_align_fit.v",
+    *sorted(str(path.relative_to(ROOT)) for path in (ROOT / "rtl").glob("hdfe_align*.v")),
     "rtl/check/hdfe_align_check.sv",
     "dv/unit/align/tb_align.sv",
 ]
