@@ -344,8 +344,19 @@ Structure
    * - module
      - contents
    * - ``hdfe_solver``
-     - sequence, address counters, trace and load unit, tests, operand
-       selection, row buffer (K + 1 entries), thresholds and pivot
+     - order of the units and the two passes, issue select, refusal,
+       ``done`` and the cycle count
+   * - ``hdfe_solver_prep``
+     - capture tests, trace, thresholds in flops, both loads, and the
+       reads of the matrix region into the working memory for each pass
+   * - ``hdfe_solver_factor``
+     - pivot reads and tests, reciprocal square root, row scaling and
+       trailing updates of both factorizations
+   * - ``hdfe_solver_subst``
+     - copy of the forward solution, back substitution, last finiteness
+       test and coefficient writes
+   * - ``hdfe_solver_dp``
+     - operand selection, row buffer (K + 1 entries) and pivot
        reciprocals in flops
    * - ``hdfe_solver_cmac``
      - complex multiply-subtract, four multipliers and four adders, 12
@@ -356,11 +367,13 @@ Structure
      - working memory of K (K + 1) / 2 + K entries of 64 bits in banks of
        128 (seven 1R1W 128 x 64 macros for K = 40, three for K = 24)
 
-A memory read, an operand register and the 12-cycle multiply-subtract
-make a 14-cycle loop from the read of an entry to the write of its
-update. Within a row step every entry is updated once, and each step
-waits for the pipeline to drain before it reads the next pivot, so no
-entry is read before its last update is written.
+Each unit starts in the cycle in which the unit before it ends, so the
+units add no cycles between them. A memory read, an operand register and
+the 12-cycle multiply-subtract make a 14-cycle loop from the read of an
+entry to the write of its update. Within a row step every entry is
+updated once, and each step waits for the pipeline to drain before it
+reads the next pivot, so no entry is read before its last update is
+written.
 
 Abort and reset
 ---------------

@@ -68,8 +68,11 @@ rtl/hdfe_ram_sp.v
 rtl/hdfe_solver.v
 rtl/hdfe_solver_cmac.v
 rtl/hdfe_solver_dp.v
+rtl/hdfe_solver_factor.v
 rtl/hdfe_solver_mem.v
+rtl/hdfe_solver_prep.v
 rtl/hdfe_solver_rsqrt.v
+rtl/hdfe_solver_subst.v
 rtl/hdfe_sqrt.v
 rtl/hdfe_top.v
 rtl/hdfe_tx_ingress.v

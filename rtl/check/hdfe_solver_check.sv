@@ -12,16 +12,13 @@ module hdfe_solver_check #(
     input logic [10:0] mat_raddr,
     input logic        mat_we,
     input logic [10:0] mat_waddr,
-    input logic [ 4:0] state_reg,
+    input logic        busy,
     input logic        drained
 );
 
   localparam int COEF_BASE = 1024;
 
-  logic busy;
   logic wrote_reg;
-
-  assign busy = (state_reg != 5'd0);
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) wrote_reg <= 1'b0;
@@ -76,6 +73,6 @@ bind hdfe_solver hdfe_solver_check #(
     .mat_raddr(mat_raddr),
     .mat_we(mat_we),
     .mat_waddr(mat_waddr),
-    .state_reg(state_reg),
+    .busy(busy),
     .drained(drained)
 );
