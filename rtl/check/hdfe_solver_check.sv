@@ -13,6 +13,7 @@ module hdfe_solver_check #(
     input logic        mat_we,
     input logic [10:0] mat_waddr,
     input logic        busy,
+    input logic [ 2:0] unit_busy,
     input logic        drained
 );
 
@@ -45,6 +46,10 @@ module hdfe_solver_check #(
   read_in_matrix_region :
   assert property (@(posedge clk) disable iff (!rst_n) mat_re |-> mat_raddr < COEF_BASE);
 
+  // one unit at a time
+  one_unit :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(unit_busy));
+
   // abort
   abort_stops :
   assert property (@(posedge clk) disable iff (!rst_n) abort |=> !busy && !done && !mat_we && drained);
@@ -74,5 +79,6 @@ bind hdfe_solver hdfe_solver_check #(
     .mat_we(mat_we),
     .mat_waddr(mat_waddr),
     .busy(busy),
+    .unit_busy({prep_busy, factor_busy, subst_busy}),
     .drained(drained)
 );
