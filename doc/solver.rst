@@ -238,7 +238,12 @@ scaled, rotated copy of another, for five pairs.
      - 8
 
 This leaves a margin of 2.7 (K = 40) and 4.6 (K = 24) to the healthy
-captures and of 3.1 to a copied function. The random test matrices of
+captures and of 3.1 to a copied function. The solve ends at the first
+pivot that fails. For a tone this is usually pivot 1, the first power
+function of LUT 0, which the PA noise (60 dB under the output) gives a
+small part of its own, up to p_1 = 6.7 eps at an rms level of 0.1. The
+higher powers of the same LUT fall to about eps, so the tone would be
+refused there if pivot 1 passed. The random test matrices of
 ``dv/tests/test_unit_solver.py`` have smallest unloaded scaled pivots
 between 2e-4 and 1.3e-3 for K = 40 and between 2.9e-3 and 8.3e-3 for
 K = 24, far above the threshold.
