@@ -472,14 +472,17 @@ class CaptureMatrix:
         return f"{self.build}_{self.pa}_r{self.rms:g}_s{self.seed}_i{self.number}"
 
 
-def capture_matrices(build, pa_name, rms, seed, numbers=(0, 4), mu=adapt.MU):
+def capture_matrices(build, pa_name, rms, seed, numbers=(0, 4), mu=adapt.MU, stimulus="carrier"):
     """Bit-exact matrix images of the loop's captures at the given iterations.
 
     The loop runs in floating point from the identity tables, and each capture
     is aligned and accumulated by the bit-exact models with the build's
-    coefficient table.
+    coefficient table. A tone stimulus has the carrier's length and rms.
     """
     loop = adapt.AdaptLoop(build, mu=mu, seed=seed, rms=rms)
+    if stimulus == "tone":
+        loop.words = tone(len(loop.words), amplitude=rms)
+        loop.x_part = adapt.actuator_input(loop.words)
     loop.loop = pa_model.LoopParams(pa_set(pa_name), loop.loop.rx, loop.loop.seed)
     loop.run(max(numbers))
     found = []
@@ -495,13 +498,66 @@ def capture_matrices(build, pa_name, rms, seed, numbers=(0, 4), mu=adapt.MU):
     return found
 
 
+# captures of the solver unit test: four levels from back-off to the polar clip, both PA models of
+# the small build, the first and the fifth iteration, and a second seed at two levels
+SOLVER_CASES = [(pa, rms, 1) for pa in ("default", "second") for rms in (0.05, 0.1, 0.2, 0.3)]
+SOLVER_CASES += [(pa, rms, 2) for pa in ("default", "second") for rms in (0.1, 0.3)]
+SOLVER_TONES = [("default", 0.1), ("second", 0.3)]
+
+
+def solver_case_path(build):
+    return pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases" / f"solver_captures_{build}.npz"
+
+
+def write_solver_cases(build, path=None):
+    """Matrix images of SOLVER_CASES and SOLVER_TONES, the used entries as FP32 bit pairs."""
+    num_coef = adapt.TABLES[build].num_coef
+    used = num_coef * (num_coef + 1) // 2 + num_coef + 1
+    found = []
+    for pa_name, rms, seed in SOLVER_CASES:
+        found += capture_matrices(build, pa_name, rms, seed)
+    for pa_name, rms in SOLVER_TONES:
+        found += capture_matrices(build, pa_name, rms, 1, numbers=(0,), stimulus="tone")
+    if any(item.fail for item in found):
+        raise RuntimeError("a capture of the solver cases cannot be aligned")
+    path = path or solver_case_path(build)
+    np.savez_compressed(
+        path,
+        entries=np.array([item.entries[:used] for item in found], np.uint32),
+        pa=np.array([item.pa for item in found]),
+        rms=np.array([item.rms for item in found]),
+        seed=np.array([item.seed for item in found]),
+        number=np.array([item.number for item in found]),
+        tone=np.array([index >= 2 * len(SOLVER_CASES) for index in range(len(found))]),
+    )
+    return path
+
+
+def read_solver_cases(build, path=None):
+    """(CaptureMatrix, is a tone) pairs of the stored solver cases."""
+    data = np.load(path or solver_case_path(build))
+    cases = []
+    for index in range(len(data["entries"])):
+        entries = [tuple(int(part) for part in pair) for pair in data["entries"][index]]
+        entries += [(0, 0)] * (1024 - len(entries))
+        cases.append((CaptureMatrix(build, str(data["pa"][index]), float(data["rms"][index]),
+                                    int(data["seed"][index]), int(data["number"][index]), entries, False),
+                      bool(data["tone"][index])))
+    return cases
+
+
 def main():
     parser = argparse.ArgumentParser(description="floating-point closed loop per PA set")
     parser.add_argument("--build", default="small", choices=sorted(adapt.TABLES))
     parser.add_argument("--pa", default="second", choices=PA_NAMES)
     parser.add_argument("--iterations", type=int, default=5)
     parser.add_argument("--uncorrected", action="store_true", help="ACLR of each PA set without correction")
+    parser.add_argument("--solver-cases", action="store_true",
+                        help="write the capture matrices of the solver unit test for the build")
     args = parser.parse_args()
+    if args.solver_cases:
+        print(write_solver_cases(args.build))
+        return
     if args.uncorrected:
         for name in PA_NAMES:
             pa_out = pa_model.pa_run(pa_set(name), pa_model.dac_signal())

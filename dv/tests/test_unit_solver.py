@@ -7,6 +7,8 @@ from pathlib import Path
 import numpy as np
 import pytest
 
+import hdfe_model_loop as model_loop
+
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = ROOT / "build" / "solver" / "unit"
 
@@ -261,18 +263,43 @@ def check_solution(phi, target, bits, num_coef, delta, w, label):
     assert error < bound, f"relative error {error:.3g}, scaled condition {condition:.3g}"
 
 
+def model_outcome(bits, num_coef, delta=DELTA, pivot=PIVOT, min_energy=MIN_ENERGY, min_valid=MIN_VALID):
+    entries = [(word & 0xFFFFFFFF, word >> 32) for word in bits[:MAT_WORDS]]
+    return model_loop.solver_outcome(entries, num_coef, f32_bits(delta), f32_bits(pivot), f32_bits(min_energy),
+                                     min_valid)
+
+
+def pivot_boundary(bits, num_coef):
+    """Largest ADAPT_PIVOT bit pattern that the FP32 model of the check accepts, by bisection."""
+    low, high = f32_bits(1e-9), f32_bits(1.0)
+    assert model_outcome(bits, num_coef, pivot=fp32_of(low)).reason == 0
+    assert model_outcome(bits, num_coef, pivot=fp32_of(high)).reason == REFUSE_SINGULAR
+    while high - low > 1:
+        middle = (low + high) // 2
+        if model_outcome(bits, num_coef, pivot=fp32_of(middle)).reason == 0:
+            low = middle
+        else:
+            high = middle
+    return low
+
+
+def fp32_of(bits):
+    return float(np.uint32(bits).view(np.float32))
+
+
 def test_solver_pivot_threshold(simulator):
+    """One unit in the last place of ADAPT_PIVOT either side of the model's boundary accepts and refuses."""
     num_coef, binary = simulator
     rng = np.random.default_rng(11)
     phi, target = problem(rng, num_coef)
     bits = image(phi, target)
-    gram, _ = gram_from_image(bits, num_coef)
-    smallest = scaled_pivots(gram).min()
-    refused, reason, _, writes, out = run(binary, f"k{num_coef}_pivot_high", bits, pivot=2.0 * smallest)
+    boundary = pivot_boundary(bits, num_coef)
+    print(f"K={num_coef}: boundary ADAPT_PIVOT 0x{boundary:08x} ({fp32_of(boundary):.4g})")
+    refused, reason, _, writes, out = run(binary, f"k{num_coef}_pivot_high", bits, pivot=fp32_of(boundary + 1))
     assert (refused, reason, writes) == (1, REFUSE_SINGULAR, 0)
     check_untouched(bits, out, num_coef)
-    refused, reason, _, writes, out = run(binary, f"k{num_coef}_pivot_low", bits, pivot=0.5 * smallest)
-    assert (refused, reason, writes) == (0, 0, num_coef)
+    refused, reason, _, _, out = run(binary, f"k{num_coef}_pivot_low", bits, pivot=fp32_of(boundary))
+    assert (refused, reason) == (0, 0)
     check_solution(phi, target, bits, num_coef, DELTA, coefficients(out, num_coef), "pivot")
 
 
@@ -437,3 +464,119 @@ def test_rsqrt(rsqrt_binary):
     step = np.spacing(exact.astype(np.float32)).astype(np.float64)
     ulps = np.abs(got.view(np.float32).astype(np.float64) - exact) / step
     assert ulps.max() <= 2.0, f"{ulps.max():.2f} units in the last place"
+
+
+# captures of the closed-loop model at the reset values of the engine registers
+
+RESET = {"delta": 0x3586_37BD, "pivot": 0x3649_539C, "min_energy": 0x3F80_0000}
+RESET_MIN_VALID = 0x2000
+LOOP_TERMS = 16249
+MIN_CAPTURES = 20
+
+
+def reset_values():
+    return {name: fp32_of(value) for name, value in RESET.items()} | {"min_valid": RESET_MIN_VALID}
+
+
+def case_image(entries):
+    bits = [(imag << 32) | real for real, imag in entries[:MAT_WORDS]]
+    return bits + [MARK] * COEF_WORDS
+
+
+@pytest.fixture(scope="module")
+def captures(simulator):
+    num_coef, _ = simulator
+    build = "large" if num_coef == 40 else "small"
+    return model_loop.read_solver_cases(build)
+
+
+def test_solver_captures(simulator, captures):
+    """Every modulated capture of the loop model is accepted at reset values, bit for bit with the FP32 model."""
+    num_coef, binary = simulator
+    modulated = [item for item, tone in captures if not tone]
+    assert len({item.label for item in modulated}) >= MIN_CAPTURES
+    eps = fp32_of(RESET["pivot"]) / 8
+    problems = []
+    for item in modulated:
+        bits = case_image(item.entries)
+        model = model_outcome(bits, num_coef, **reset_values())
+        refused, reason, _, _, out = run(binary, f"k{num_coef}_{item.label}", bits, **reset_values())
+        print(f"{item.label}: reason {reason}, model {model.reason}, smallest scaled pivot / eps "
+              f"{model.scaled / eps:.1f}")
+        if (refused, reason) != (0, 0) or model.reason != 0:
+            problems.append(f"{item.label}: refused {refused} reason {reason}, model reason {model.reason} "
+                            f"at pivot {model.pivot}")
+            continue
+        check_accepted(bits, out, num_coef)
+        seen = coefficients(out, num_coef)
+        if not np.array_equal(seen, model.coefs):
+            wrong = np.nonzero(seen != model.coefs)[0]
+            problems.append(f"{item.label}: {len(wrong)} coefficients differ from the FP32 model, first "
+                            f"{wrong[0]}: {seen[wrong[0]]}, model {model.coefs[wrong[0]]}")
+    assert not problems, "\n".join(problems)
+
+
+def copied(bits, num_coef, target, source, factor):
+    """The image with function target replaced by factor times function source."""
+    gram, cross = gram_from_image(bits, num_coef)
+    scale = np.ones(num_coef, complex)
+    pick = np.arange(num_coef)
+    pick[target] = source
+    scale[target] = factor
+    gram = np.conj(scale)[:, None] * gram[np.ix_(pick, pick)] * scale[None, :]
+    cross = np.conj(scale) * cross[pick]
+    out = list(bits)
+    for j in range(num_coef):
+        for i in range(j + 1):
+            value = complex(gram[i, j])
+            out[j * (j + 1) // 2 + i] = (f32_bits(value.imag) << 32) | f32_bits(value.real)
+    first = num_coef * (num_coef + 1) // 2
+    for i in range(num_coef):
+        value = complex(cross[i])
+        out[first + i] = (f32_bits(value.imag) << 32) | f32_bits(value.real)
+    return out
+
+
+def test_solver_reset_refusals(simulator, captures):
+    """Tone, copied function, empty capture and too few terms are still refused at reset values."""
+    num_coef, binary = simulator
+    modulated = [item for item, tone in captures if not tone]
+    cases = {}
+    for item, tone in captures:
+        if tone:
+            cases[f"tone_{item.label}"] = (case_image(item.entries), REFUSE_SINGULAR)
+    base = case_image(modulated[len(modulated) // 2].entries)
+    for target, source in ((5, 1), (num_coef - 1, 9), (17, 16)):
+        cases[f"copy_{target}_{source}"] = (copied(base, num_coef, target, source, 0.37 * np.exp(1.1j)),
+                                            REFUSE_SINGULAR)
+    rng = np.random.default_rng(12)
+    phi, target = problem(rng, num_coef)
+    phi[:, 5] = phi[:, 2] * (1 + 1e-5j) + 1e-6 * phi[:, 7]
+    cases["collinear"] = (image(phi, target, terms=LOOP_TERMS), REFUSE_SINGULAR)
+    empty = np.zeros((LOOP_TERMS, num_coef), dtype=complex)
+    cases["empty"] = (image(empty, np.zeros(LOOP_TERMS, dtype=complex)), REFUSE_EMPTY)
+    few = list(base)
+    energy_index = num_coef * (num_coef + 1) // 2 + num_coef
+    few[energy_index] = (f32_bits(RESET_MIN_VALID - 1) << 32) | (few[energy_index] & 0xFFFFFFFF)
+    cases["few"] = (few, REFUSE_FEW)
+    problems = []
+    for name, (bits, wanted) in cases.items():
+        model = model_outcome(bits, num_coef, **reset_values())
+        refused, reason, _, writes, out = run(binary, f"k{num_coef}_reset_{name}", bits, **reset_values())
+        print(f"{name}: reason {reason}, model {model.reason}, pivot {model.pivot}")
+        if (refused, reason, writes) != (1, wanted, 0) or model.reason != wanted:
+            problems.append(f"{name}: refused {refused} reason {reason} writes {writes}, model {model.reason}, "
+                            f"expected {wanted}")
+            continue
+        check_untouched(bits, out, num_coef)
+    assert not problems, "\n".join(problems)
+
+
+def test_solver_cases_current():
+    """The stored captures are what the loop model gives today (first capture of each build)."""
+    for build in ("large", "small"):
+        stored = model_loop.read_solver_cases(build)[0][0]
+        made = model_loop.capture_matrices(build, stored.pa, stored.rms, stored.seed, numbers=(stored.number,))[0]
+        assert made.entries[:len(stored.entries)] == stored.entries[:len(made.entries)], \
+            f"{build}: dv/tests/cases/solver_captures_{build}.npz is out of date, " \
+            f"run python3 dv/model/hdfe_model_loop.py --build {build} --solver-cases"
