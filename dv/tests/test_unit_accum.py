@@ -1,8 +1,5 @@
-import fcntl
 import math
 import os
-import shutil
-import subprocess
 import sys
 from pathlib import Path
 
@@ -15,6 +12,7 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 import ofdm  # noqa: E402
 import pa_model  # noqa: E402
+import unit_bench as ub  # noqa: E402
 
 RTL = [
     "rtl/hdfe_ne_accum.v",
@@ -350,27 +348,9 @@ CASES = {
 
 @pytest.fixture(scope="module", params=list(BUILDS))
 def simulator(request):
-    if shutil.which("verilator") is None:
-        pytest.fail("verilator is not on PATH")
     build = request.param
-    params = BUILDS[build]
-    obj = BUILD / f"obj_{build}"
-    command = [
-        "verilator", "--binary", "--timing", "--assert", "-j", "2",
-        "--x-initial", "unique", "--x-assign", "unique",
-        "-Wno-fatal", "-Wno-lint", "-Wno-style",
-        f"-I{ROOT / 'rtl' / 'include'}",
-        "--top-module", "tb_ne_accum",
-        "--Mdir", str(obj),
-        "-o", "tb_ne_accum",
-        "-CFLAGS", "-O1",
-    ] + [f"-G{name}={value}" for name, value in params.items()] + [str(ROOT / path) for path in RTL]
-    BUILD.mkdir(parents=True, exist_ok=True)
-    with open(BUILD / f"{build}.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        result = subprocess.run(command, cwd=BUILD, capture_output=True, text=True)
-    assert result.returncode == 0, result.stdout[-4000:] + result.stderr[-4000:]
-    return build, obj / "tb_ne_accum"
+    options = ub.QUIET + ub.FAST + [f"-G{name}={value}" for name, value in BUILDS[build].items()]
+    return build, ub.build(BUILD / f"obj_{build}", "tb_ne_accum", RTL, options)
 
 
 def run_case(simulator, name, seed):
@@ -379,13 +359,10 @@ def run_case(simulator, name, seed):
     case, options = CASES[name](build, rng)
     directory = BUILD / f"{build}_{name}_seed{seed}"
     case.write(directory)
-    command = [str(binary), f"+dir={directory}", f"+seed={seed}", "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
-    command += [f"+{key}={value}" for key, value in options.items() if key != "float"]
-    result = subprocess.run(command, cwd=directory, capture_output=True, text=True, timeout=1800)
-    log = result.stdout + result.stderr
-    (directory / "run.log").write_text(log)
-    assert result.returncode == 0, log[-4000:]
-    assert PASS_LINE in log, log[-4000:]
+    plusargs = [f"+dir={directory}", f"+seed={seed}"]
+    plusargs += [f"+{key}={value}" for key, value in options.items() if key != "float"]
+    code, log = ub.run(binary, directory, plusargs, seed, timeout=1800)
+    ub.expect_pass(code, log, PASS_LINE)
     return case, directory, log, options
 
 
@@ -516,10 +493,7 @@ def test_checker_flags_unrequested_sample(simulator):
     case, _ = case_random(build, rng)
     directory = BUILD / f"{build}_rogue"
     case.write(directory)
-    command = [str(binary), f"+dir={directory}", "+rogue=1", "+verilator+rand+reset+2", "+verilator+seed+3"]
-    result = subprocess.run(command, cwd=directory, capture_output=True, text=True, timeout=600)
-    log = result.stdout + result.stderr
-    (directory / "run.log").write_text(log)
-    assert result.returncode != 0, log[-4000:]
+    code, log = ub.run(binary, directory, [f"+dir={directory}", "+rogue=1"], 3)
+    assert code != 0, log[-4000:]
     assert "stream sample while no pass is open" in log, log[-4000:]
     assert PASS_LINE not in log

@@ -1,9 +1,8 @@
-import fcntl
-import shutil
-import subprocess
 from pathlib import Path
 
 import pytest
+
+import unit_bench as ub
 
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = ROOT / "build" / "adapt"
@@ -48,45 +47,9 @@ PASS_LINE = "tb_adapt: PASS"
 
 
 def build(name, top="tb_adapt", sources=SOURCES, params=None):
-    if shutil.which("verilator") is None:
-        pytest.fail("verilator is not on PATH")
-    out = BUILD / f"{top}_{name}"
-    out.mkdir(parents=True, exist_ok=True)
-    params = [f"-G{key}={value}" for key, value in (params or BUILDS[name]).items()]
-    cmd = [
-        "verilator",
-        "--binary",
-        "--timing",
-        "--assert",
-        "--timescale",
-        "1ns/1ps",
-        "--x-initial",
-        "unique",
-        "--x-assign",
-        "unique",
-        "-Wno-fatal",
-        "-Wno-lint",
-        "-Wno-style",
-        "--build-jobs",
-        "2",
-        "-CFLAGS",
-        "-O1",
-        f"-I{ROOT / 'rtl' / 'include'}",
-        "--top-module",
-        top,
-        "--Mdir",
-        str(out / "obj"),
-        "-o",
-        str(out / "sim"),
-        *params,
-        *[str(ROOT / source) for source in sources],
-    ]
-    with open(out / "build.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        result = subprocess.run(cmd, cwd=out, capture_output=True, text=True)
-    (out / "build.log").write_text(result.stdout + result.stderr)
-    assert result.returncode == 0, result.stdout[-4000:] + result.stderr[-4000:]
-    return out / "sim"
+    options = ub.QUIET + ub.FAST + ["--timescale", "1ns/1ps"]
+    options += [f"-G{key}={value}" for key, value in (params or BUILDS[name]).items()]
+    return ub.build(BUILD / f"{top}_{name}" / "obj", top, sources, options)
 
 
 @pytest.fixture(scope="module")
@@ -96,20 +59,9 @@ def adapt_sim(hdfe_build):
 
 @pytest.mark.parametrize("seed", SEEDS)
 def test_adapt_unit(adapt_sim, seed):
-    cmd = [
-        str(adapt_sim),
-        "+verilator+rand+reset+2",
-        f"+verilator+seed+{seed}",
-        f"+seed={seed}",
-        "+RUNS=80",
-        "+ALIGN_FAIL_PCT=15",
-        f"+REFUSE_PCT={20 * seed}",
-    ]
-    result = subprocess.run(cmd, cwd=adapt_sim.parent, capture_output=True, text=True, timeout=600)
-    log = result.stdout + result.stderr
-    (adapt_sim.parent / f"seed{seed}.log").write_text(log)
-    assert result.returncode == 0, log[-4000:]
-    assert PASS_LINE in log, log[-4000:]
+    plusargs = [f"+seed={seed}", "+RUNS=80", "+ALIGN_FAIL_PCT=15", f"+REFUSE_PCT={20 * seed}"]
+    code, log = ub.run(adapt_sim, adapt_sim.parent, plusargs, seed, log=f"seed{seed}.log")
+    ub.expect_pass(code, log, PASS_LINE)
 
 
 @pytest.fixture(scope="module")
@@ -120,15 +72,5 @@ def iter_sim(hdfe_build):
 
 @pytest.mark.parametrize("seed", SEEDS)
 def test_adapt_iteration(iter_sim, seed):
-    cmd = [
-        str(iter_sim),
-        "+verilator+rand+reset+2",
-        f"+verilator+seed+{seed}",
-        f"+seed={seed}",
-        "+STEPS=400",
-    ]
-    result = subprocess.run(cmd, cwd=iter_sim.parent, capture_output=True, text=True, timeout=600)
-    log = result.stdout + result.stderr
-    (iter_sim.parent / f"seed{seed}.log").write_text(log)
-    assert result.returncode == 0, log[-4000:]
-    assert "tb_adapt_iter: PASS" in log, log[-4000:]
+    code, log = ub.run(iter_sim, iter_sim.parent, [f"+seed={seed}", "+STEPS=400"], seed, log=f"seed{seed}.log")
+    ub.expect_pass(code, log, "tb_adapt_iter: PASS")

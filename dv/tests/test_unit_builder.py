@@ -1,12 +1,10 @@
-import fcntl
-import hashlib
-import shutil
-import subprocess
 from fractions import Fraction
 from pathlib import Path
 
 import numpy as np
 import pytest
+
+import unit_bench as ub
 
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = ROOT / "build" / "builder" / "unit"
@@ -32,48 +30,11 @@ CYCLE_BUDGET = 8000
 SMALLEST = np.float32(2.0 ** -126)
 
 
-def build_once(command, obj, sources):
-    """Build under a lock, and skip the build when its inputs have not changed."""
-    digest = hashlib.sha256(" ".join(command).encode())
-    for path in sources:
-        digest.update((ROOT / path).read_bytes())
-    for path in sorted((ROOT / "rtl" / "include").glob("*.vh")):
-        digest.update(path.read_bytes())
-    stamp = Path(str(obj) + ".stamp")
-    obj.parent.mkdir(parents=True, exist_ok=True)
-    with open(str(obj) + ".lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        try:
-            if stamp.exists() and stamp.read_text() == digest.hexdigest():
-                return
-            stamp.unlink(missing_ok=True)
-            result = subprocess.run(command, cwd=obj.parent, capture_output=True, text=True)
-            assert result.returncode == 0, result.stdout[-4000:] + result.stderr[-4000:]
-            stamp.write_text(digest.hexdigest())
-        finally:
-            fcntl.flock(lock, fcntl.LOCK_UN)
-
-
 @pytest.fixture(scope="module", params=sorted(BUILDS), ids=sorted(BUILDS))
 def simulator(request):
-    if shutil.which("verilator") is None:
-        pytest.fail("verilator is not on PATH")
     num_lut, num_coef = BUILDS[request.param]
-    obj = BUILD / f"obj_{request.param}"
-    BUILD.mkdir(parents=True, exist_ok=True)
-    command = [
-        "verilator", "--binary", "--timing", "--assert",
-        "--x-initial", "unique", "--x-assign", "unique",
-        "-Wno-fatal", "-Wno-lint", "-Wno-style",
-        f"-I{ROOT / 'rtl' / 'include'}",
-        f"-DTB_NUM_LUT={num_lut}", f"-DTB_NUM_COEF={num_coef}",
-        "--top-module", "tb_builder",
-        "-Mdir", str(obj),
-        "-o", "tb_builder",
-        "-j", "2", "--build-jobs", "2",
-    ] + [str(ROOT / path) for path in RTL]
-    build_once(command, obj, RTL)
-    return num_lut, num_coef, obj / "tb_builder"
+    options = ub.QUIET + [f"-DTB_NUM_LUT={num_lut}", f"-DTB_NUM_COEF={num_coef}"]
+    return num_lut, num_coef, ub.build(BUILD / f"obj_{request.param}", "tb_builder", RTL, options)
 
 
 # FP32 in the units' manner: round to nearest even, subnormals flushed to zero
@@ -211,14 +172,9 @@ class Case:
 def run(binary, case, name, seed=1, **args):
     directory = BUILD / name
     case.write(directory)
-    command = [str(binary), f"+dir={directory}", f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
-    command += [f"+{key}={value}" for key, value in args.items()]
-    result = subprocess.run(command, cwd=directory, capture_output=True, text=True, timeout=600)
-    log = result.stdout + result.stderr
-    (directory / "run.log").write_text(log)
-    assert result.returncode == 0, log[-4000:]
-    assert "Assertion failed" not in log and "%Error" not in log, log[-4000:]
-    assert PASS_LINE in log, log[-4000:]
+    plusargs = [f"+dir={directory}"] + [f"+{key}={value}" for key, value in args.items()]
+    code, log = ub.run(binary, directory, plusargs, seed)
+    ub.expect_pass(code, log, PASS_LINE, forbidden=("Assertion failed", "%Error"))
     status = {}
     for line in (directory / "status.txt").read_text().splitlines():
         key, value = line.split()
@@ -452,24 +408,9 @@ PORT_RTL = RTL + ["rtl/hdfe_ram_sp.v", "rtl/hdfe_dpd_lut_port.v"]
 @pytest.fixture(scope="module", params=sorted(BUILDS), ids=sorted(BUILDS))
 def port_simulator(request):
     """The same testbench with the real LUT ports and random bus traffic beside the builder."""
-    if shutil.which("verilator") is None:
-        pytest.fail("verilator is not on PATH")
     num_lut, num_coef = BUILDS[request.param]
-    obj = BUILD / f"obj_{request.param}_port"
-    BUILD.mkdir(parents=True, exist_ok=True)
-    command = [
-        "verilator", "--binary", "--timing", "--assert",
-        "--x-initial", "unique", "--x-assign", "unique",
-        "-Wno-fatal", "-Wno-lint", "-Wno-style",
-        f"-I{ROOT / 'rtl' / 'include'}",
-        f"-DTB_NUM_LUT={num_lut}", f"-DTB_NUM_COEF={num_coef}", "-DTB_REAL_PORT",
-        "--top-module", "tb_builder",
-        "-Mdir", str(obj),
-        "-o", "tb_builder",
-        "-j", "2", "--build-jobs", "2",
-    ] + [str(ROOT / path) for path in PORT_RTL]
-    build_once(command, obj, PORT_RTL)
-    return num_lut, num_coef, obj / "tb_builder"
+    options = ub.QUIET + [f"-DTB_NUM_LUT={num_lut}", f"-DTB_NUM_COEF={num_coef}", "-DTB_REAL_PORT"]
+    return num_lut, num_coef, ub.build(BUILD / f"obj_{request.param}_port", "tb_builder", PORT_RTL, options)
 
 
 def check_datapath(case, out, directory, ant, bank):

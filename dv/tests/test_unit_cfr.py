@@ -1,10 +1,10 @@
 import math
 import random
-import shutil
-import subprocess
 from pathlib import Path
 
 import pytest
+
+import unit_bench as ub
 
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = ROOT / "build" / "cfr"
@@ -417,23 +417,8 @@ SCENARIOS = {
 # build and run
 
 def build(stage):
-    if shutil.which("verilator") is None:
-        pytest.fail("verilator is not on PATH, the unit test cannot run")
-    for source in RTL:
-        if not (ROOT / source).exists():
-            pytest.fail(f"{source} is missing, the unit test cannot run")
-    obj = BUILD / f"obj_stage{stage}"
-    BUILD.mkdir(parents=True, exist_ok=True)
-    command = [
-        "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
-        "--x-initial", "unique", "--x-assign", "unique",
-        f"-I{ROOT / 'rtl' / 'include'}", f"-GSTAGE={stage}",
-        "--timescale", "1ns/1ps", "--top-module", "tb_cfr_stage", "-Mdir", str(obj), "-o", "tb_cfr_stage",
-        "-CFLAGS", "-O1",
-    ] + [str(ROOT / source) for source in RTL]
-    result = subprocess.run(command, capture_output=True, text=True)
-    assert result.returncode == 0, result.stdout[-4000:] + result.stderr[-4000:]
-    return obj / "tb_cfr_stage"
+    options = ["-Wno-fatal", f"-GSTAGE={stage}", "--timescale", "1ns/1ps"] + ub.FAST
+    return ub.build(BUILD / f"obj_stage{stage}", "tb_cfr_stage", RTL, options, what="the unit test")
 
 
 @pytest.fixture(scope="module")
@@ -476,14 +461,10 @@ def run_case(binaries, stage, name, seed_value):
     run = BUILD / f"run_stage{stage}_{name}_{seed_value}"
     run.mkdir(parents=True, exist_ok=True)
     stim.write(run / "stim.txt")
-    result = subprocess.run(
-        [str(binaries[stage]), f"+STIM={run / 'stim.txt'}", f"+OUT={run / 'log.txt'}",
-         f"+SEED={seed_value}"] + [f"+{key}={value}" for key, value in plusargs.items()] + [
-         "+verilator+rand+reset+2", f"+verilator+seed+{seed_value}"],
-        capture_output=True, text=True, timeout=600)
-    (run / "sim.txt").write_text(result.stdout + result.stderr)
-    assert result.returncode == 0, result.stdout[-3000:] + result.stderr[-3000:]
-    assert PASS_LINE in result.stdout, result.stdout[-3000:]
+    arguments = [f"+STIM={run / 'stim.txt'}", f"+OUT={run / 'log.txt'}", f"+SEED={seed_value}"]
+    arguments += [f"+{key}={value}" for key, value in plusargs.items()]
+    code, log = ub.run(binaries[stage], run, arguments, seed_value, log="sim.txt")
+    ub.expect_pass(code, log, PASS_LINE)
 
     inputs, outputs, accepts, responses, misses = parse_log(run / "log.txt")
     assert len(accepts) == len(responses)

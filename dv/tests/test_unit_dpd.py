@@ -1,11 +1,11 @@
 import math
 import os
-import shutil
-import subprocess
 from pathlib import Path
 
 import numpy as np
 import pytest
+
+import unit_bench as ub
 
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("HDFE_DPD_BUILD", ROOT / "build" / "dpd"))
@@ -557,31 +557,11 @@ SEEDS = [(11, 0), (23, 30)]
 
 # build and run
 
-def have_tools():
-    return shutil.which("verilator") is not None
-
-
 @pytest.fixture(scope="module", params=[12, 8], ids=["large", "small"])
 def simulator(request):
-    if not have_tools():
-        pytest.fail("verilator is not on PATH")
     num_lut = request.param
-    obj = BUILD / f"obj_lut{num_lut}"
-    command = [
-        "verilator", "--binary", "--timing", "--assert",
-        "--x-initial", "unique", "--x-assign", "unique",
-        "-Wno-fatal", "-Wno-lint", "-Wno-style",
-        f"-I{ROOT / 'rtl' / 'include'}",
-        f"-GNUM_LUT={num_lut}",
-        "--top-module", "tb_dpd",
-        "--Mdir", str(obj),
-        "-o", "tb_dpd",
-        "-CFLAGS", "-O1",
-    ] + [str(ROOT / path) for path in RTL]
-    BUILD.mkdir(parents=True, exist_ok=True)
-    result = subprocess.run(command, cwd=BUILD, capture_output=True, text=True)
-    assert result.returncode == 0, result.stdout[-4000:] + result.stderr[-4000:]
-    return num_lut, obj / "tb_dpd"
+    options = ub.QUIET + [f"-GNUM_LUT={num_lut}"] + ub.FAST
+    return num_lut, ub.build(BUILD / f"obj_lut{num_lut}", "tb_dpd", RTL, options)
 
 
 @pytest.mark.parametrize("seed,stall", SEEDS, ids=[f"seed{s}" for s, _ in SEEDS])
@@ -593,19 +573,7 @@ def test_dpd(simulator, name, seed, stall):
     stall = max(stall, case.min_stall)
     directory = BUILD / f"lut{num_lut}_{name}_seed{seed}"
     case.write_files(directory)
-    command = [
-        str(binary),
-        f"+dir={directory}",
-        f"+pairs={case.num_pairs}",
-        f"+bus={len(case.bus)}",
-        f"+stall={stall}",
-        f"+seed={seed}",
-        f"+sat={case.expect_sat}",
-        "+verilator+rand+reset+2",
-        f"+verilator+seed+{seed}",
-    ]
-    result = subprocess.run(command, cwd=directory, capture_output=True, text=True, timeout=600)
-    log = result.stdout + result.stderr
-    (directory / "run.log").write_text(log)
-    assert result.returncode == 0, log[-4000:]
-    assert PASS_LINE in log, log[-4000:]
+    plusargs = [f"+dir={directory}", f"+pairs={case.num_pairs}", f"+bus={len(case.bus)}",
+                f"+stall={stall}", f"+seed={seed}", f"+sat={case.expect_sat}"]
+    code, log = ub.run(binary, directory, plusargs, seed)
+    ub.expect_pass(code, log, PASS_LINE)

@@ -1,11 +1,9 @@
-import fcntl
-import hashlib
-import shutil
-import subprocess
 from pathlib import Path
 
 import numpy as np
 import pytest
+
+import unit_bench as ub
 
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = ROOT / "build" / "solver" / "fp"
@@ -81,46 +79,9 @@ def random_operands(rng, count):
     return a_all, b_all
 
 
-def build_once(command, obj, sources):
-    """Build under a lock, and skip the build when its inputs have not changed."""
-    digest = hashlib.sha256(" ".join(command).encode())
-    for path in sources:
-        digest.update((ROOT / path).read_bytes())
-    for path in sorted((ROOT / "rtl" / "include").glob("*.vh")):
-        digest.update(path.read_bytes())
-    stamp = Path(str(obj) + ".stamp")
-    obj.parent.mkdir(parents=True, exist_ok=True)
-    with open(str(obj) + ".lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        try:
-            if stamp.exists() and stamp.read_text() == digest.hexdigest():
-                return
-            stamp.unlink(missing_ok=True)
-            result = subprocess.run(command, cwd=obj.parent, capture_output=True, text=True)
-            assert result.returncode == 0, result.stdout[-4000:] + result.stderr[-4000:]
-            stamp.write_text(digest.hexdigest())
-        finally:
-            fcntl.flock(lock, fcntl.LOCK_UN)
-
-
 @pytest.fixture(scope="module")
 def simulator():
-    if shutil.which("verilator") is None:
-        pytest.fail("verilator is not on PATH")
-    obj = BUILD / "obj"
-    BUILD.mkdir(parents=True, exist_ok=True)
-    command = [
-        "verilator", "--binary", "--timing", "--assert",
-        "--x-initial", "unique", "--x-assign", "unique",
-        "-Wno-fatal", "-Wno-lint", "-Wno-style",
-        f"-I{ROOT / 'rtl' / 'include'}",
-        "--top-module", "tb_fp",
-        "-Mdir", str(obj),
-        "-o", "tb_fp",
-        "-j", "2", "--build-jobs", "2",
-    ] + [str(ROOT / path) for path in RTL]
-    build_once(command, obj, RTL)
-    return obj / "tb_fp"
+    return ub.build(BUILD / "obj", "tb_fp", RTL, ub.QUIET)
 
 
 def run(binary, name, a, b, seed, gap):
@@ -129,14 +90,8 @@ def run(binary, name, a, b, seed, gap):
     with open(directory / "ops.hex", "w") as handle:
         for x, y in zip(a, b):
             handle.write(f"{int(x):08x}{int(y):08x}\n")
-    command = [
-        str(binary), f"+dir={directory}", f"+count={len(a)}", f"+gap={gap}",
-        f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
-    ]
-    result = subprocess.run(command, cwd=directory, capture_output=True, text=True, timeout=600)
-    log = result.stdout + result.stderr
-    assert result.returncode == 0, log[-4000:]
-    assert PASS_LINE in log, log[-4000:]
+    code, log = ub.run(binary, directory, [f"+dir={directory}", f"+count={len(a)}", f"+gap={gap}"], seed)
+    ub.expect_pass(code, log, PASS_LINE)
     sums, products = [], []
     for line in (directory / "out.txt").read_text().split("\n"):
         if line.startswith("a "):

@@ -1,16 +1,15 @@
 import importlib.util
 import math
-import os
-import shutil
 import subprocess
 from pathlib import Path
 
 import numpy as np
 import pytest
 
+import unit_bench as ub
+
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = ROOT / "build" / "prot" / "out"
-INCLUDE = ROOT / "rtl" / "include"
 
 BENCHES = {
     "tb_hb_interp": ["rtl/hdfe_hb_interp.v", "dv/unit/out/tb_hb_interp.sv"],
@@ -155,45 +154,16 @@ class OutModel:
 
 # builds and runs
 
-def verilate(name):
-    # each xdist worker builds its own copy
-    worker = os.environ.get("PYTEST_XDIST_WORKER", "main")
-    obj = BUILD / f"obj_{name}_{worker}"
-    if obj.exists():
-        shutil.rmtree(obj)
-    command = [
-        "verilator", "--binary", "--timing", "--assert",
-        "--x-initial", "unique", "--x-assign", "unique",
-        "-Wno-fatal", "-Wno-lint", "-Wno-style",
-        f"-I{INCLUDE}",
-        "--top-module", name,
-        "--Mdir", str(obj),
-        "-o", name,
-        "-CFLAGS", "-O1",
-    ] + [str(ROOT / path) for path in BENCHES[name]]
-    BUILD.mkdir(parents=True, exist_ok=True)
-    result = subprocess.run(command, cwd=BUILD, capture_output=True, text=True)
-    assert result.returncode == 0, result.stdout[-4000:] + result.stderr[-4000:]
-    return obj / name
-
-
 @pytest.fixture(scope="module")
 def binaries():
-    if shutil.which("verilator") is None:
-        pytest.fail("verilator is not on PATH, the unit benches cannot run")
-    return {name: verilate(name) for name in BENCHES}
+    options = ub.QUIET + ub.FAST
+    return {name: ub.build(BUILD / f"obj_{name}", name, BENCHES[name], options, what="the unit benches")
+            for name in BENCHES}
 
 
 def run(binary, directory, args, seed, pass_line):
-    command = [str(binary), f"+dir={directory}", f"+seed={seed}",
-               "+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + args
-    result = subprocess.run(command, cwd=directory, capture_output=True, text=True,
-                            timeout=600)
-    log = result.stdout + result.stderr
-    (directory / "run.log").write_text(log)
-    assert result.returncode == 0, log[-4000:]
-    assert pass_line in log, log[-4000:]
-    assert "%Error" not in log and "Assertion failed" not in log, log[-4000:]
+    code, log = ub.run(binary, directory, [f"+dir={directory}", f"+seed={seed}"] + args, seed)
+    ub.expect_pass(code, log, pass_line, forbidden=("%Error", "Assertion failed"))
     return [line.split() for line in (directory / "out.hex").read_text().split("\n") if line]
 
 

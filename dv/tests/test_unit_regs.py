@@ -1,12 +1,10 @@
-import fcntl
-import hashlib
 import re
-import shutil
-import subprocess
 import time
 from pathlib import Path
 
 import pytest
+
+import unit_bench as ub
 
 ROOT = Path(__file__).resolve().parents[2]
 BUILD_ROOT = ROOT / "build" / "unit_regs"
@@ -15,12 +13,11 @@ BUILDS = {
     "small": {"NUM_ANT": 2, "NUM_LUT": 8, "NUM_COEF": 24, "NUM_LANES": 32},
 }
 SOURCES = [
-    ROOT / "rtl" / "hdfe_apb_regs.v",
-    ROOT / "rtl" / "check" / "hdfe_apb_check.sv",
-    ROOT / "rtl" / "check" / "hdfe_regs_check.sv",
-    ROOT / "dv" / "unit" / "regs" / "tb_apb_regs.sv",
+    "rtl/hdfe_apb_regs.v",
+    "rtl/check/hdfe_apb_check.sv",
+    "rtl/check/hdfe_regs_check.sv",
+    "dv/unit/regs/tb_apb_regs.sv",
 ]
-INCLUDES = [ROOT / "rtl" / "include" / "hdfe_defs.vh"]
 
 # test, seeds, extra plusargs
 RUNS = [
@@ -52,53 +49,12 @@ def wait_states():
     return known[rule] + (False,)
 
 
-def source_hash(params):
-    digest = hashlib.sha256(repr(sorted(params.items())).encode())
-    for path in SOURCES + INCLUDES:
-        digest.update(path.read_bytes())
-    return digest.hexdigest()[:12]
-
-
 def build(name):
-    if shutil.which("verilator") is None:
-        pytest.fail("verilator is not on PATH, the register file test cannot run")
-    for path in SOURCES + INCLUDES:
-        if not path.exists():
-            pytest.fail(f"{path} is missing")
-    params = BUILDS[name]
-    folder = BUILD_ROOT / name
-    folder.mkdir(parents=True, exist_ok=True)
-    obj = folder / f"obj_{source_hash(params)}"
-    binary = obj / "Vtb_apb_regs"
-    with open(folder / "build.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        if binary.exists():
-            return binary
-        command = [
-            "verilator",
-            "--binary",
-            "--timing",
-            "--assert",
-            "--timescale", "1ns/1ps",
-            "--x-initial", "unique",
-            "--x-assign", "unique",
-            "-I" + str(ROOT / "rtl" / "include"),
-            "-y", str(ROOT / "rtl"),
-            "--top-module", "tb_apb_regs",
-            "-Mdir", str(obj),
-            "-j", "2",
-            "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0",
-            "-o", binary.name,
-        ]
-        command += [f"-G{key}={value}" for key, value in params.items()]
-        command += [str(path) for path in SOURCES]
-        result = subprocess.run(command, cwd=folder, capture_output=True, text=True)
-        (obj / "build.log").parent.mkdir(parents=True, exist_ok=True)
-        (obj / "build.log").write_text(result.stdout + result.stderr)
-        if result.returncode != 0 or not binary.exists():
-            pytest.fail(f"verilator build failed, see {obj / 'build.log'}\n"
-                        + result.stderr[-3000:])
-    return binary
+    options = ["--timescale", "1ns/1ps", "-y", str(ROOT / "rtl"),
+               "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0"]
+    options += [f"-G{key}={value}" for key, value in BUILDS[name].items()]
+    return ub.build(BUILD_ROOT / name / "obj", "tb_apb_regs", SOURCES, options,
+                    what="the register file test")
 
 
 @pytest.fixture(scope="module", params=sorted(BUILDS))
@@ -112,22 +68,12 @@ def simulator(request):
 def test_unit_regs(simulator, test, seed, extra):
     name, binary = simulator
     wait_min, wait_max, exact = wait_states()
-    command = [
-        str(binary),
-        "+verilator+rand+reset+2",
-        f"+verilator+seed+{seed}",
-        f"+seed={seed}",
-        f"+TEST={test}",
-        f"+WAIT_MIN={wait_min}",
-        f"+WAIT_MAX={wait_max}",
-    ] + (["+EXACT"] if exact else []) + extra
+    plusargs = [f"+seed={seed}", f"+TEST={test}", f"+WAIT_MIN={wait_min}", f"+WAIT_MAX={wait_max}"]
+    plusargs += (["+EXACT"] if exact else []) + extra
     start = time.monotonic()
-    result = subprocess.run(command, cwd=binary.parent, capture_output=True, text=True,
-                            timeout=900)
-    log = result.stdout + result.stderr
-    (binary.parent / f"{test}_seed{seed}.log").write_text(log)
+    code, log = ub.run(binary, binary.parent, plusargs, seed, timeout=900, log=f"{test}_seed{seed}.log")
     summary = [line for line in log.splitlines() if line.startswith("TB ")]
-    passed = (result.returncode == 0 and summary == ["TB PASS"]
+    passed = (code == 0 and summary == ["TB PASS"]
               and "%Error" not in log and "Assertion failed" not in log)
     print(f"{name} {test} seed {seed}: {'PASS' if passed else 'FAIL'} "
           f"in {time.monotonic() - start:.1f} s")

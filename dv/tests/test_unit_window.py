@@ -1,8 +1,8 @@
-import fcntl
-import subprocess
 from pathlib import Path
 
 import pytest
+
+import unit_bench as ub
 
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = ROOT / "build" / "bus"
@@ -30,38 +30,8 @@ PASS_LINE = "tb_axi_window: PASS"
 
 
 def build(name):
-    out = BUILD / f"window_{name}"
-    out.mkdir(parents=True, exist_ok=True)
-    params = [f"-G{key}={value}" for key, value in BUILDS[name].items()]
-    cmd = [
-        "verilator",
-        "--binary",
-        "--timing",
-        "--assert",
-        "--x-initial",
-        "unique",
-        "--x-assign",
-        "unique",
-        "--build-jobs",
-        "8",
-        "-CFLAGS",
-        "-O1",
-        f"-I{ROOT / 'rtl' / 'include'}",
-        "--top-module",
-        "tb_axi_window",
-        "--Mdir",
-        str(out / "obj"),
-        "-o",
-        str(out / "sim"),
-        *params,
-        *[str(ROOT / source) for source in SOURCES],
-    ]
-    with open(out / "build.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        result = subprocess.run(cmd, cwd=out, capture_output=True, text=True)
-    (out / "build.log").write_text(result.stdout + result.stderr)
-    assert result.returncode == 0, result.stdout[-4000:] + result.stderr[-4000:]
-    return out / "sim"
+    options = ub.FAST + [f"-G{key}={value}" for key, value in BUILDS[name].items()]
+    return ub.build(BUILD / f"window_{name}" / "obj", "tb_axi_window", SOURCES, options)
 
 
 @pytest.fixture(scope="module")
@@ -71,14 +41,7 @@ def window_sim(hdfe_build):
 
 @pytest.mark.parametrize("seed", SEEDS)
 def test_window(window_sim, hdfe_build, seed):
-    cmd = [
-        str(window_sim),
-        "+verilator+rand+reset+2",
-        f"+verilator+seed+{seed}",
-        f"+seed={seed}",
-    ]
-    result = subprocess.run(cmd, cwd=window_sim.parent, capture_output=True, text=True, timeout=1200)
+    code, text = ub.run(window_sim, window_sim.parent, [f"+seed={seed}"], seed, timeout=1200, log=f"seed{seed}.log")
     log = window_sim.parent / f"seed{seed}.log"
-    log.write_text(result.stdout + result.stderr)
-    assert result.returncode == 0, f"{hdfe_build} seed {seed} exited {result.returncode}, see {log}"
-    assert PASS_LINE in result.stdout.splitlines(), f"{hdfe_build} seed {seed} did not pass, see {log}"
+    assert code == 0, f"{hdfe_build} seed {seed} exited {code}, see {log}"
+    assert PASS_LINE in text.splitlines(), f"{hdfe_build} seed {seed} did not pass, see {log}"
