@@ -53,4 +53,32 @@ package hdfe_tb_pkg;
     endcase
   endfunction
 
+  // engine events seen by the monitors bound into the engine, stamped with
+  // the monitors' own count of clock edges
+  localparam int MON_WRITES = 256;
+  longint mon_now;
+  int mon_phase;
+  longint mon_align_start_at;
+  longint mon_align_done_at;
+  longint mon_align_cycles;
+  int mon_align_starts;
+  longint mon_eval_at;
+  int mon_evals;
+  longint mon_reset_at[4];
+  int mon_reset_phase[4];
+  int mon_resets[4];
+  longint mon_build_at;
+  int mon_builds;
+  int mon_writes;
+  longint mon_write_at[MON_WRITES];
+  longint mon_flip_at;
+  int mon_flips;
+  longint mon_engine_reset_at;
+  int mon_engine_resets;
+  longint mon_solve_at;
+  int mon_solves;
+  longint mon_coef_first_at;
+  longint mon_coef_distance;
+  int mon_coef_writes;
+
 endpackage

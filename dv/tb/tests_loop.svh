@@ -11,6 +11,11 @@
   localparam int LOOP_LUT_BEATS = `HDFE_LUT_ENTRIES / 4;
 
   int loop_ant;
+  int loop_align_mark;
+  int loop_build_mark;
+  int loop_solve_mark;
+  longint loop_lead;
+  longint loop_engine_lead;
 
   // polls without failing, so the test can tell what was missed
   task automatic loop_wait(input logic [15:0] addr, input logic [31:0] expected,
@@ -151,6 +156,149 @@
     obs_wait_idle(ant);
   endtask
 
+  // cycles from an APB write started on an idle bus to the reset seen by the
+  // engine, measured before adaptation starts and on an antenna that is not adapted
+  task automatic loop_calibrate(input int other);
+    longint start;
+    int resets;
+    @(posedge clk);
+    #1;
+    resets = mon_resets[other];
+    start = mon_now;
+    apb_write(`HDFE_REG_SOFT_RESET, 32'h1 << other);
+    while (mon_resets[other] == resets && mon_now - start < 64) begin
+      @(posedge clk);
+      #1;
+    end
+    loop_lead = mon_resets[other] == resets ? -1 : mon_reset_at[other] - start;
+    wait_cycles(16);
+    apb_write(`HDFE_REG_SOFT_RESET, 32'h0);
+    @(posedge clk);
+    #1;
+    resets = mon_engine_resets;
+    start = mon_now;
+    apb_write(`HDFE_REG_SOFT_RESET, OBS_ENGINE);
+    while (mon_engine_resets == resets && mon_now - start < 64) begin
+      @(posedge clk);
+      #1;
+    end
+    loop_engine_lead = mon_engine_resets == resets ? -1 : mon_engine_reset_at - start;
+    wait_cycles(16);
+    apb_write(`HDFE_REG_SOFT_RESET, 32'h0);
+    log_event("loop_lead", $sformatf("%0d %0d %0d", other, loop_lead, loop_engine_lead));
+    if (loop_lead < 0 || loop_engine_lead < 0) fail("a calibration reset never reached the engine");
+  endtask
+
+  // waits on the engine monitor from just after a clock edge; gives up when
+  // the run ends first
+  task automatic loop_mon_wait(input string what, output bit seen);
+    longint first;
+    first = mon_now;
+    seen = 1'b0;
+    forever begin
+      @(posedge clk);
+      #1;
+      case (what)
+        "align": seen = mon_align_starts != loop_align_mark;
+        "last_lut": seen = mon_builds != loop_build_mark && mon_writes > (NUM_LUT - 1) * LOOP_LUT_BEATS;
+        "solve": seen = mon_solves != loop_solve_mark;
+        default: seen = 1'b0;
+      endcase
+      if (seen || mon_now - first > LOOP_PROCESS_LIMIT) break;
+      if (what != "align" && mon_align_starts != loop_align_mark && mon_phase == 0) break;
+    end
+  endtask
+
+  // a path or engine reset that the engine sees offset cycles after the first
+  // coefficient write of the solve, predicted from the previous solve
+  task automatic loop_coef_reset(input int index, input int ant, input string kind,
+                                 input int offset);
+    longint target;
+    longint distance;
+    longint lead;
+    longint seen_at;
+    int resets;
+    bit seen;
+    bit engine;
+    engine = kind == "engine_coef";
+    lead = engine ? loop_engine_lead : loop_lead;
+    distance = mon_coef_distance;
+    loop_mon_wait("solve", seen);
+    target = mon_solve_at + distance + offset;
+    if (!seen || distance < 0 || lead < 0 || target - lead < mon_now) begin
+      log_event("loop_placed", $sformatf("%0d %s miss %0d %0d %0d", index, kind, seen, distance, lead));
+      return;
+    end
+    while (mon_now < target - lead) begin
+      @(posedge clk);
+      #1;
+    end
+    resets = engine ? mon_engine_resets : mon_resets[ant];
+    apb_write(`HDFE_REG_SOFT_RESET, engine ? OBS_ENGINE : 32'h1 << ant);
+    while ((engine ? mon_engine_resets : mon_resets[ant]) == resets && mon_now < target + 64) begin
+      @(posedge clk);
+      #1;
+    end
+    if ((engine ? mon_engine_resets : mon_resets[ant]) == resets) seen_at = -1;
+    else seen_at = engine ? mon_engine_reset_at : mon_reset_at[ant];
+    wait_cycles(16);
+    log_event("loop_placed", $sformatf(
+              "%0d %s placed target=%0d reset=%0d first=%0d writes=%0d",
+              index, kind, target, seen_at,
+              mon_coef_first_at > mon_solve_at ? mon_coef_first_at : -1, mon_coef_writes));
+    apb_write(`HDFE_REG_SOFT_RESET, 32'h0);
+    eng_log($sformatf("ev%0d", index), `HDFE_REG_ENG_STATUS);
+    if (!engine) loop_unmute(ant);
+  endtask
+
+  // a path reset that the engine sees offset cycles after the first cycle of
+  // the evaluation or after the builder's flip request, predicted from the
+  // alignment and the build of the previous run
+  task automatic loop_placed_reset(input int index, input int ant, input string kind,
+                                   input int offset);
+    longint target;
+    longint distance;
+    int last_write;
+    int resets;
+    int flips;
+    bit seen;
+    last_write = (NUM_LUT - 1) * LOOP_LUT_BEATS;
+    if (kind == "path_eval") begin
+      distance = mon_align_cycles;
+      loop_mon_wait("align", seen);
+      target = mon_align_start_at + distance + 1 + offset;
+    end else begin
+      distance = mon_flips > 0 && mon_writes > last_write ? mon_flip_at - mon_write_at[last_write] : -1;
+      loop_mon_wait("last_lut", seen);
+      target = mon_write_at[last_write] + distance + offset;
+    end
+    if (!seen || distance < 0 || loop_lead < 0 || target - loop_lead < mon_now) begin
+      log_event("loop_placed", $sformatf("%0d %s miss %0d %0d %0d", index, kind, seen, distance, loop_lead));
+      return;
+    end
+    while (mon_now < target - loop_lead) begin
+      @(posedge clk);
+      #1;
+    end
+    resets = mon_resets[ant];
+    flips = mon_flips;
+    apb_write(`HDFE_REG_SOFT_RESET, 32'h1 << ant);
+    while (mon_resets[ant] == resets && mon_now < target + 64) begin
+      @(posedge clk);
+      #1;
+    end
+    // a flip the reset did not stop is counted when it comes in the cycles after
+    wait_cycles(8);
+    log_event("loop_placed", $sformatf(
+              "%0d %s placed target=%0d reset=%0d phase=%0d eval=%0d flip=%0d flips=%0d",
+              index, kind, target, mon_resets[ant] == resets ? -1 : mon_reset_at[ant],
+              mon_reset_phase[ant], mon_eval_at, mon_flip_at, mon_flips - flips));
+    wait_cycles(8);
+    apb_write(`HDFE_REG_SOFT_RESET, 32'h0);
+    eng_log($sformatf("ev%0d", index), `HDFE_REG_ENG_STATUS);
+    loop_unmute(ant);
+  endtask
+
   // disturbance of a step, once the engine is in the given phase
   task automatic loop_event(input int index, input int ant, input string kind);
     int phase;
@@ -161,6 +309,16 @@
     string path;
     phase = obs_arg($sformatf("EV_PHASE%0d", index), -1);
     delay = obs_arg($sformatf("EV_AT%0d", index), 0);
+    if (kind == "path_coef" || kind == "engine_coef") begin
+      log_event("loop_event", $sformatf("%0d %s", index, kind));
+      loop_coef_reset(index, ant, kind, delay);
+      return;
+    end
+    if (kind == "path_eval" || kind == "path_flip") begin
+      log_event("loop_event", $sformatf("%0d %s", index, kind));
+      loop_placed_reset(index, ant, kind, delay);
+      return;
+    end
     if (phase >= 0) begin
       loop_wait_phase(phase, matched, value);
       log_event("loop_phase", $sformatf("%0d %0d %0d %08h", index, phase, matched, value));
@@ -282,6 +440,8 @@
     dump = obs_arg("DUMP", 1) != 0;
     wait_cycles(OBS_FLUSH);
     if ($value$plusargs("SETUP=%s", path)) eng_setup(path);
+    loop_lead = -1;
+    if (obs_arg("CALIBRATE", 0) != 0) loop_calibrate(loop_ant == 0 ? 1 : 0);
     apb_write(`HDFE_REG_ENG_CTRL, 32'h0);
     apb_write(`HDFE_REG_IRQ_ENABLE, 32'h3c00_0000);
     loop_start(ants, dpd_ctrl);
@@ -325,6 +485,9 @@
         // a single shot without hold, because hold keeps the last capture and starts none; the
         // buffer still shows that capture, so the new one is told by the count
         obs_read(`HDFE_REG_CAP_DONE, done);
+        loop_align_mark = mon_align_starts;
+        loop_build_mark = mon_builds;
+        loop_solve_mark = mon_solves;
         apb_write(`HDFE_REG_OBS_CTRL, OBS_SINGLE);
         loop_wait(`HDFE_REG_CAP_DONE, done + 32'h1, '1, LOOP_CAPTURE_LIMIT, matched, value);
         if (!matched) begin
