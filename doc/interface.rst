@@ -677,8 +677,10 @@ answer a write with ``pslverr``, and fields not listed read zero.
    * - 0x080C
      - ``ADAPT_PIVOT``
      - RW
-     - 0x3727_C5AC
-     - smallest pivot as a fraction of the largest, FP32 (1e-5)
+     - 0x3649_539C
+     - smallest pivot of the condition check as a fraction of its
+       diagonal entry, with every diagonal entry loaded by one eighth of
+       this fraction, FP32 (3e-6)
    * - 0x0810
      - ``ADAPT_MARGIN``
      - RW
@@ -915,11 +917,12 @@ rules, which the commit engine enforces where they meet it:
 * A rollback that is refused because a software commit changed the epoch
   is requested again with the current epoch, and the previous bank is
   kept free of writes until the rollback lands or adaptation halts.
-* The condition check factors the Gram matrix in an orthogonal
-  envelope-polynomial basis before diagonal loading and compares the
-  pivots there with the committed fraction of the largest, so a capture
-  of rank one (a constant-envelope tone) is refused as singular. Diagonal
-  loading is applied only to a matrix that passed the check.
+* The condition check factors the Gram matrix in the basis of the
+  normalized envelope-polynomial functions, with a check load of one
+  eighth of ``ADAPT_PIVOT``, and compares the pivots there with
+  ``ADAPT_PIVOT``, so a capture of rank one (a constant-envelope tone) or
+  with a copied function is refused as singular. The diagonal loading of
+  the solve is applied only to a matrix that passed the check.
 
 Epoch
 ~~~~~
@@ -1019,8 +1022,8 @@ protocol requires.
    * - 0x300000 to 0x301FFF
      - matrix memory, entry e at 8 e (read only)
    * - 0x302000 to 0x3021FF
-     - coefficients of the last accepted solve, coefficient c at 8 c (read
-       only)
+     - coefficients of the last accepted solve, coefficient c at 8 c, and
+       the coefficient status word at 0x3021F8 (read only)
 
 Every other address, an antenna beyond ``NUM_ANT`` and a LUT beyond
 ``NUM_LUT`` answer with DECERR. A burst with ``size`` other than 4 or
@@ -1070,6 +1073,44 @@ the engine is in soft reset the capture buffer answers SLVERR. Where a
 read and a write meet on one address the order is free, per 32-bit word:
 the read returns the old or the new word. Software that needs the new
 word waits for the write response.
+
+Coefficient status
+~~~~~~~~~~~~~~~~~~
+
+Coefficient entry 63 (byte address 0x3021F8) is the coefficient status
+word. It tells a reader whether coefficients 0 to K - 1 all come from one
+accepted solve.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 15:0
+     - sequence, the number of writes of coefficient 0 since the last
+       reset, modulo 2^16
+   * - 16
+     - valid, set when coefficients 0 to K - 1 were all written by the
+       solve that set the sequence
+   * - 63:17
+     - zero
+
+The memory keeps the status word itself. The write of coefficient 0
+clears valid and increases the sequence by one, and the write of
+coefficient K - 1 sets valid. An accepted solve writes coefficients 0 to
+K - 1 in rising order, one a cycle, in the last K cycles of the solve
+phase (``ENG_STATUS`` phase 3). A refused solve writes nothing. An abort
+stops the writes, so after an abort among them the status word reads
+with valid clear while the coefficients can be part old and part new.
+``rst_n`` and the engine soft reset clear the status word to zero and
+keep the coefficients.
+
+Software uses the coefficients only while valid is set. The window
+answers matrix reads only while no run is in progress, so a burst that
+reads the coefficients and the status word and gets OKAY on every beat
+sees no solver write. Coefficients read in separate bursts belong
+together when the status word reads valid with the same sequence before
+the first and after the last.
 
 Resets
 ------
