@@ -44,8 +44,14 @@ lint-large lint-small: lint-%:
 	  $(if $(filter large,$*),$(subst -G,-G ,$(LARGE)),$(subst -G,-G ,$(SMALL))) \
 	  $(RTL_SRC) $(shell cat $(CHECK_F))
 
+# the instrumented run is the test run, so CI runs the suite once
 test:
-	python3 -m pytest -q -n auto --dist loadgroup --durations=25 dv/tests
+	rm -rf $(BUILD)/coverage/data
+	HDFE_COVERAGE=1 python3 -m pytest -q -n auto --dist loadgroup --durations=25 dv/tests
+
+.PHONY: coverage
+coverage:
+	python3 dv/coverage/report.py
 
 elab:
 	mkdir -p $(BUILD)/elab
@@ -92,7 +98,7 @@ aclr-loop:
 regs:
 	python3 sw/gen_regs.py
 
-ci: lint test elab mutants equiv
+ci: lint test elab coverage mutants equiv
 
 clean:
 	rm -rf $(BUILD)

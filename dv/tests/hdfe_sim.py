@@ -6,12 +6,15 @@ import os
 import re
 import shutil
 import subprocess
+import uuid
 from dataclasses import dataclass, field
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 SIM_DIR = ROOT / "build" / "sim"
 TB_DIR = ROOT / "dv" / "tb"
+COVERAGE_DIR = ROOT / "build" / "coverage"
+COVERAGE_CONFIG = ROOT / "dv" / "coverage" / "coverage.vlt"
 
 BUILDS = {
     "large": {"NUM_ANT": 4, "NUM_LUT": 12, "NUM_COEF": 40, "NUM_LANES": 64, "AXI_ID_W": 4},
@@ -67,6 +70,36 @@ class BuildError(RuntimeError):
     pass
 
 
+# coverage
+# make test sets HDFE_COVERAGE=1. Every bench, top or unit, then carries
+# line, branch and cover-point counters, and every run writes its own data
+# file under build/coverage/data for make coverage.
+def coverage_on():
+    return os.environ.get("HDFE_COVERAGE", "0") == "1"
+
+
+def coverage_flags():
+    """Verilator flags of an instrumented bench, or none."""
+    if not coverage_on():
+        return []
+    return ["--coverage-line", "--coverage-user", str(COVERAGE_CONFIG)]
+
+
+def coverage_plusargs(bench):
+    """Run argument that names a fresh data file for one run of a bench, or none."""
+    if not coverage_on():
+        return []
+    folder = COVERAGE_DIR / "data" / bench
+    folder.mkdir(parents=True, exist_ok=True)
+    return [f"+verilator+coverage+file+{folder / (uuid.uuid4().hex + '.dat')}"]
+
+
+def coverage_digest():
+    """Build-cache key part of the coverage settings."""
+    flags = coverage_flags()
+    return repr(flags).encode() + (COVERAGE_CONFIG.read_bytes() if flags else b"")
+
+
 def filelist():
     """Include folders and sources named by the RTL file lists.
 
@@ -113,6 +146,7 @@ def _read_list(path, incdirs, sources):
 def _digest(build, incdirs, sources):
     digest = hashlib.sha256()
     digest.update(repr((build, BUILDS[build], VERILATOR_FLAGS, OPT_RULES, INITIAL_ONLY)).encode())
+    digest.update(coverage_digest())
     files = list(sources) + tb_files() + sorted(TB_DIR.glob("*.svh"))
     for folder in incdirs:
         if folder.is_dir():
@@ -155,7 +189,7 @@ def _compile(build, digest, incdirs, sources, folder):
     obj = folder / f"obj_{digest}"
     scratch = folder / f"tmp_{digest}"
     shutil.rmtree(scratch, ignore_errors=True)
-    command = ["verilator", *VERILATOR_FLAGS, "-Mdir", str(scratch), "-o", "Vhdfe_tb"]
+    command = ["verilator", *VERILATOR_FLAGS, *coverage_flags(), "-Mdir", str(scratch), "-o", "Vhdfe_tb"]
     command += [f"-G{name}={value}" for name, value in BUILDS[build].items()]
     command += [f"-I{d}" for d in incdirs] + [f"-I{TB_DIR}"]
     testbench = tb_files()
@@ -300,6 +334,7 @@ def run(
     outdir.mkdir(parents=True, exist_ok=True)
     num_ant = BUILDS[build]["NUM_ANT"]
     args = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{seed}", f"+SEED={seed}"]
+    args += coverage_plusargs(f"top_{build}")
     files = {}
     if test is not None:
         args.append(f"+TEST={test}")

@@ -14,3 +14,4 @@ rtl/check/hdfe_obs_check.sv
 rtl/check/hdfe_out_check.sv
 rtl/check/hdfe_regs_check.sv
 rtl/check/hdfe_solver_check.sv
+rtl/check/hdfe_cover_check.sv

@@ -1,0 +1,176 @@
+"""Merges the coverage data of make test and checks it against the targets."""
+
+import re
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+DATA = ROOT / "build" / "coverage" / "data"
+OUT = ROOT / "build" / "coverage"
+EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
+TARGET = 90.0
+
+
+def shipped():
+    """RTL files named by rtl/hdfe.f, relative to the root."""
+    return {line.strip() for line in (ROOT / "rtl" / "hdfe.f").read_text().splitlines()
+            if line.strip() and not line.startswith(("+", "-", "/"))}
+
+
+def benches():
+    """Benches that must have written data: both top builds and every unit bench."""
+    return {"top_large", "top_small"} | {f"unit_{path.name}" for path in (ROOT / "dv" / "unit").iterdir()
+                                         if path.is_dir()}
+
+
+def read_exclusions(problems):
+    """Excluded lines as {(file, line): reason} and expected cover misses as {name: reason}."""
+    lines, points = {}, {}
+    for number, raw in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        if not raw.strip() or raw.startswith("#"):
+            continue
+        fields = [field.strip() for field in raw.split("|")]
+        if len(fields) != 3 or not fields[2]:
+            problems.append(f"{EXCLUSIONS.name}:{number}: expected three fields with a reason")
+            continue
+        where, text, reason = fields
+        if where == "cover":
+            points[text] = reason
+            continue
+        path, _, line = where.rpartition(":")
+        source = (ROOT / path).read_text().splitlines() if (ROOT / path).is_file() else []
+        if not line.isdigit() or not 0 < int(line) <= len(source) or text not in source[int(line) - 1]:
+            problems.append(f"{EXCLUSIONS.name}:{number}: {where} does not hold '{text}'")
+            continue
+        lines[(path, int(line))] = reason
+    return lines, points
+
+
+def merge(files):
+    merged = OUT / "merged.dat"
+    subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, files)], check=True)
+    subprocess.run(["verilator_coverage", "--write-info", str(OUT / "merged.info"), str(merged)], check=True)
+    subprocess.run(["verilator_coverage", "--annotate", str(OUT / "annotated"), "--annotate-min", "1",
+                    str(merged)], check=True, stdout=subprocess.DEVNULL)
+    return merged
+
+
+def read_info(path, rtl):
+    """{file: ({line: count}, [(line, count) of every branch])} of the shipped RTL."""
+    files, current = {}, None
+    for raw in path.read_text().splitlines():
+        key, _, value = raw.partition(":")
+        if key == "SF":
+            name = str(Path(value).resolve().relative_to(ROOT)) if Path(value).is_relative_to(ROOT) else value
+            current = files.setdefault(name, ({}, [])) if name in rtl else None
+        elif current is None:
+            continue
+        elif key == "DA":
+            line, count = value.split(",")[:2]
+            current[0][int(line)] = current[0].get(int(line), 0) + int(count)
+        elif key == "BRDA":
+            line, _, _, count = value.split(",")
+            current[1].append((int(line), 0 if count == "-" else int(count)))
+    return files
+
+
+def cover_points(path):
+    """{name: hits} of every cover property and covergroup bin of the bound checkers."""
+    points = defaultdict(int)
+    for raw in path.read_text().splitlines():
+        match = re.match(r"C '(.*)' (\d+)$", raw)
+        if not match:
+            continue
+        fields = dict(pair.split("\x02", 1) for pair in match.group(1).split("\x01") if "\x02" in pair)
+        if "/rtl/check/" not in fields.get("f", ""):
+            continue
+        if fields.get("t") == "user":
+            module = fields["page"].split("/", 1)[1].split("__")[0]
+            points[f"{module}.{fields['o']}"] += int(match.group(2))
+        elif fields.get("t") == "covergroup":
+            points[fields["h"]] += int(match.group(2))
+    return points
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    problems = []
+    rtl = shipped()
+    excluded, expected_misses = read_exclusions(problems)
+
+    files = sorted(DATA.glob("*/*.dat")) if DATA.is_dir() else []
+    found = {path.parent.name for path in files}
+    for bench in sorted(benches() - found):
+        problems.append(f"no coverage data from {bench}, run make test first")
+    if not files:
+        print("\n".join(problems))
+        return 1
+    merged = merge(files)
+    info = read_info(OUT / "merged.info", rtl)
+    # files that hold only instances and assignments have no points
+    for name in sorted(rtl - set(info)):
+        print(f"{name} has no line or branch points")
+
+    # lines and branches
+    total = [0, 0, 0, 0]
+    used = set()
+    print(f"{'unit':32} {'lines':>15} {'branches':>15}")
+    for name in sorted(info):
+        lines, branches = info[name]
+        line_hit = line_all = branch_hit = branch_all = 0
+        for line, count in lines.items():
+            if (name, line) in excluded:
+                used.add((name, line))
+                if count:
+                    problems.append(f"{name}:{line} is excluded but hit {count} times")
+                continue
+            line_all += 1
+            line_hit += count > 0
+        for line, count in branches:
+            if (name, line) in excluded:
+                continue
+            branch_all += 1
+            branch_hit += count > 0
+        total = [total[0] + line_hit, total[1] + line_all, total[2] + branch_hit, total[3] + branch_all]
+        print(f"{Path(name).stem:32} {line_hit:6}/{line_all:<5} {percent(line_hit, line_all):5.1f}% "
+              f"{branch_hit:5}/{branch_all:<5} {percent(branch_hit, branch_all):5.1f}%")
+    for name, line in sorted(set(excluded) - used):
+        problems.append(f"exclusion {name}:{line} names a line without a coverage point")
+    line_pct, branch_pct = percent(total[0], total[1]), percent(total[2], total[3])
+    print(f"{'total':32} {total[0]:6}/{total[1]:<5} {line_pct:5.1f}% {total[2]:5}/{total[3]:<5} {branch_pct:5.1f}%")
+    print(f"{len(excluded)} lines excluded, data from {len(files)} runs of {len(found)} benches")
+    if line_pct < TARGET:
+        problems.append(f"line coverage {line_pct:.1f}% is below {TARGET}%")
+    if branch_pct < TARGET:
+        problems.append(f"branch coverage {branch_pct:.1f}% is below {TARGET}%")
+
+    # cover points
+    points = cover_points(merged)
+    if not points:
+        problems.append("no cover points in the data")
+    print(f"\n{'cover point':64} {'hits':>10}")
+    for name in sorted(points):
+        note = ""
+        if name in expected_misses:
+            note = "  not hit, listed" if points[name] == 0 else "  hit, but listed as not hit"
+            if points[name]:
+                problems.append(f"cover point {name} is listed as not hit but was hit")
+        elif points[name] == 0:
+            problems.append(f"cover point {name} was never hit")
+        print(f"{name:64} {points[name]:10}{note}")
+    for name in sorted(set(expected_misses) - set(points)):
+        problems.append(f"listed cover point {name} is not in the data")
+
+    print(f"\nannotated sources in {OUT / 'annotated'}")
+    for text in problems:
+        print(f"FAIL: {text}")
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
