@@ -51,46 +51,48 @@ def read_exclusions(problems):
 def merge(files):
     merged = OUT / "merged.dat"
     subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, files)], check=True)
-    subprocess.run(["verilator_coverage", "--write-info", str(OUT / "merged.info"), str(merged)], check=True)
     subprocess.run(["verilator_coverage", "--annotate", str(OUT / "annotated"), "--annotate-min", "1",
                     str(merged)], check=True, stdout=subprocess.DEVNULL)
     return merged
 
 
-def read_info(path, rtl):
-    """{file: ({line: count}, [(line, count) of every branch])} of the shipped RTL."""
-    files, current = {}, None
+def records(path):
+    """Fields and count of every point in a coverage data file."""
     for raw in path.read_text().splitlines():
-        key, _, value = raw.partition(":")
-        if key == "SF":
-            name = str(Path(value).resolve().relative_to(ROOT)) if Path(value).is_relative_to(ROOT) else value
-            current = files.setdefault(name, ({}, [])) if name in rtl else None
-        elif current is None:
-            continue
-        elif key == "DA":
-            line, count = value.split(",")[:2]
-            current[0][int(line)] = current[0].get(int(line), 0) + int(count)
-        elif key == "BRDA":
-            line, _, _, count = value.split(",")
-            current[1].append((int(line), 0 if count == "-" else int(count)))
+        match = re.match(r"C '(.*)' (\d+)$", raw)
+        if match:
+            fields = dict(pair.split("\x02", 1) for pair in match.group(1).split("\x01") if "\x02" in pair)
+            yield fields, int(match.group(2))
+
+
+def code_points(path, rtl):
+    """{file: {(line, column, type, kind): hits}} of the shipped RTL.
+
+    A point of a parameterized module is counted once over every instance,
+    build and bench, so the instance path and the module's parameter suffix
+    are left out of its key.
+    """
+    files = defaultdict(lambda: defaultdict(int))
+    for fields, count in records(path):
+        name = Path(fields.get("f", "/")).resolve()
+        if fields.get("t") in ("line", "branch") and name.is_relative_to(ROOT):
+            name = str(name.relative_to(ROOT))
+            if name in rtl:
+                files[name][(int(fields["l"]), fields["n"], fields["t"], fields["o"])] += count
     return files
 
 
 def cover_points(path):
     """{name: hits} of every cover property and covergroup bin of the bound checkers."""
     points = defaultdict(int)
-    for raw in path.read_text().splitlines():
-        match = re.match(r"C '(.*)' (\d+)$", raw)
-        if not match:
-            continue
-        fields = dict(pair.split("\x02", 1) for pair in match.group(1).split("\x01") if "\x02" in pair)
+    for fields, count in records(path):
         if "/rtl/check/" not in fields.get("f", ""):
             continue
         if fields.get("t") == "user":
             module = fields["page"].split("/", 1)[1].split("__")[0]
-            points[f"{module}.{fields['o']}"] += int(match.group(2))
+            points[f"{module}.{fields['o']}"] += count
         elif fields.get("t") == "covergroup":
-            points[fields["h"]] += int(match.group(2))
+            points[fields["h"]] += count
     return points
 
 
@@ -111,7 +113,7 @@ def main():
         print("\n".join(problems))
         return 1
     merged = merge(files)
-    info = read_info(OUT / "merged.info", rtl)
+    info = code_points(merged, rtl)
     # files that hold only instances and assignments have no points
     for name in sorted(rtl - set(info)):
         print(f"{name} has no line or branch points")
@@ -121,21 +123,17 @@ def main():
     used = set()
     print(f"{'unit':32} {'lines':>15} {'branches':>15}")
     for name in sorted(info):
-        lines, branches = info[name]
-        line_hit = line_all = branch_hit = branch_all = 0
-        for line, count in lines.items():
+        hit = {"line": 0, "branch": 0}
+        count_all = {"line": 0, "branch": 0}
+        for (line, _, kind, _), count in info[name].items():
             if (name, line) in excluded:
                 used.add((name, line))
                 if count:
                     problems.append(f"{name}:{line} is excluded but hit {count} times")
                 continue
-            line_all += 1
-            line_hit += count > 0
-        for line, count in branches:
-            if (name, line) in excluded:
-                continue
-            branch_all += 1
-            branch_hit += count > 0
+            count_all[kind] += 1
+            hit[kind] += count > 0
+        line_hit, line_all, branch_hit, branch_all = hit["line"], count_all["line"], hit["branch"], count_all["branch"]
         total = [total[0] + line_hit, total[1] + line_all, total[2] + branch_hit, total[3] + branch_all]
         print(f"{Path(name).stem:32} {line_hit:6}/{line_all:<5} {percent(line_hit, line_all):5.1f}% "
               f"{branch_hit:5}/{branch_all:<5} {percent(branch_hit, branch_all):5.1f}%")

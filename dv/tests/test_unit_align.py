@@ -8,6 +8,7 @@ import numpy as np
 import pytest
 
 import hdfe_model_align
+import hdfe_sim
 
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("HDFE_ALIGN_BUILD", ROOT / "build" / "align"))
@@ -140,7 +141,7 @@ def simulator():
         "-o", "tb_align",
         "-j", "2",
         "-CFLAGS", "-O1",
-    ] + [str(ROOT / path) for path in RTL]
+    ] + [str(ROOT / path) for path in RTL] + hdfe_sim.coverage_flags()
     BUILD.mkdir(parents=True, exist_ok=True)
     result = subprocess.run(command, cwd=BUILD, capture_output=True, text=True)
     assert result.returncode == 0, result.stdout[-4000:] + result.stderr[-4000:]
@@ -160,7 +161,7 @@ def run(binary, name, case, seed, passes=2, abort_at=0, abort_pass=0, reset_at=0
         f"+seed={seed}",
         "+verilator+rand+reset+2",
         f"+verilator+seed+{seed}",
-    ]
+    ] + hdfe_sim.coverage_plusargs("unit_align")
     result = subprocess.run(command, cwd=directory, capture_output=True, text=True, timeout=900)
     log = result.stdout + result.stderr
     (directory / "run.log").write_text(log)

@@ -7,6 +7,8 @@ from pathlib import Path
 import numpy as np
 import pytest
 
+import hdfe_sim
+
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = ROOT / "build" / "solver" / "unit"
 
@@ -20,6 +22,7 @@ RTL = [
     "rtl/hdfe_solver_rsqrt.v",
     "rtl/hdfe_solver.v",
     "rtl/check/hdfe_solver_check.sv",
+    "rtl/check/hdfe_cover_check.sv",
     "dv/unit/solver/tb_solver.sv",
 ]
 
@@ -160,7 +163,7 @@ def simulator(request):
         "-Mdir", str(obj),
         "-o", "tb_solver",
         "-j", "2", "--build-jobs", "2",
-    ] + [str(ROOT / path) for path in RTL]
+    ] + [str(ROOT / path) for path in RTL] + hdfe_sim.coverage_flags()
     build_once(command, obj, RTL)
     return num_coef, obj / "tb_solver"
 
@@ -176,7 +179,7 @@ def run(binary, name, bits, seed=1, delta=DELTA, pivot=PIVOT, min_energy=MIN_ENE
         f"+min_energy={f32_bits(min_energy):08x}", f"+min_valid={min_valid}",
         f"+abort_at={abort_at}", f"+reset_instead={reset_instead}",
         f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
-    ]
+    ] + hdfe_sim.coverage_plusargs("unit_solver")
     result = subprocess.run(command, cwd=directory, capture_output=True, text=True, timeout=900)
     log = result.stdout + result.stderr
     (directory / "run.log").write_text(log)
@@ -406,7 +409,7 @@ def rsqrt_binary():
         "-Mdir", str(obj),
         "-o", "tb_rsqrt",
         "-j", "2", "--build-jobs", "2",
-    ] + [str(ROOT / path) for path in RSQRT_RTL]
+    ] + [str(ROOT / path) for path in RSQRT_RTL] + hdfe_sim.coverage_flags()
     build_once(command, obj, RSQRT_RTL)
     return obj / "tb_rsqrt"
 
@@ -423,7 +426,7 @@ def test_rsqrt(rsqrt_binary):
     directory.mkdir(parents=True, exist_ok=True)
     (directory / "x.hex").write_text("".join(f"{int(b):08x}\n" for b in bits))
     command = [str(rsqrt_binary), f"+dir={directory}", f"+count={len(bits)}",
-               "+verilator+seed+21", "+verilator+rand+reset+2"]
+               "+verilator+seed+21", "+verilator+rand+reset+2"] + hdfe_sim.coverage_plusargs("unit_solver")
     result = subprocess.run(command, cwd=directory, capture_output=True, text=True, timeout=600)
     log = result.stdout + result.stderr
     assert result.returncode == 0, log[-4000:]
