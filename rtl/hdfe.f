@@ -11,6 +11,7 @@ rtl/hdfe_align_farrow.v
 rtl/hdfe_align_fit.v
 rtl/hdfe_align_fpu.v
 rtl/hdfe_align_peak.v
+rtl/hdfe_align_slope.v
 rtl/hdfe_align_solve.v
 rtl/hdfe_align_square.v
 rtl/hdfe_align_window.v

@@ -68,6 +68,13 @@ module hdfe_align (
   localparam [4:0] S_STREAM_LOAD = 5'd17;
   localparam [4:0] S_STREAM_RUN = 5'd18;
   localparam [4:0] S_STREAM_DRAIN = 5'd19;
+  localparam [4:0] S_STEP_SOLVE = 5'd20;
+  localparam [4:0] S_STEP_MOVE = 5'd21;
+
+  localparam integer DELAY_W = 23;
+  localparam integer DELAY_LAST_ROUND = 2;
+  localparam signed [DELAY_W:0] DELAY_MIN = -24'sd2129920;
+  localparam signed [DELAY_W:0] DELAY_MAX = 24'sd2064383;
 
   reg [4:0] state_reg;
   reg [COUNT_W-1:0] count_reg;
@@ -86,13 +93,15 @@ module hdfe_align (
       (state_reg == S_ERR_RUN) || (state_reg == S_STREAM_RUN);
   wire adv = run_state && ((state_reg != S_STREAM_RUN) || beat_phase_reg);
 
-  reg [5:0] peak_index_reg;
-  reg signed [16:0] mu_reg;
-  wire mu_negative = mu_reg[16];
+  // delay in units of 2^-16 samples, interpolator base in its top bits
+  reg signed [DELAY_W-1:0] delay_reg;
+  reg [1:0] round_reg;
+  wire [6:0] delay_base = delay_reg[DELAY_W-1:16];
   wire [13:0] corr_y_start = 14'd`HDFE_ALIGN_CORR_Y0 + {8'd0, group_reg, 4'd0};
-  wire [13:0] pass_y_start = PASS_Y0[13:0] + {8'd0, peak_index_reg} - {13'd0, mu_negative};
+  wire [13:0] pass_y_start = PASS_Y0[13:0] + 14'd32 + {{7{delay_base[6]}}, delay_base};
   wire [13:0] y_start = corr_mode ? corr_y_start : pass_y_start;
-  wire [13:0] u_start = corr_mode ? 14'd`HDFE_ALIGN_CORR_U0 : 14'd`HDFE_STREAM_OFFSET;
+  // u taps start one sample early for the slope
+  wire [13:0] u_start = corr_mode ? 14'd`HDFE_ALIGN_CORR_U0 - 14'd1 : 14'd`HDFE_STREAM_OFFSET - 14'd1;
 
   wire x_ready;
   wire u_ready;
@@ -104,7 +113,7 @@ module hdfe_align (
   wire [ADDR_W-1:0] u_addr;
   wire [ADDR_W-1:0] y_addr;
   wire [2*CPLX_W-1:0] x_taps;
-  wire [2*CPLX_W-1:0] u_taps;
+  wire [4*CPLX_W-1:0] u_taps;
   wire [5*CPLX_W-1:0] y_taps;
   wire windows_ready = u_ready && y_ready && (corr_mode || x_ready);
 
@@ -126,7 +135,7 @@ module hdfe_align (
   );
 
   hdfe_align_window #(
-      .TAPS(2)
+      .TAPS(4)
   ) u_window_u (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -179,7 +188,7 @@ module hdfe_align (
       .adv     (adv && corr_mode),
       .acc_en  (count_reg >= `HDFE_ALIGN_CORR_SKIP),
       .y_sample(y_taps[CPLX_W-1:0]),
-      .u_sample(u_taps[CPLX_W-1:0]),
+      .u_sample(u_taps[2*CPLX_W-1:CPLX_W]),
       .unload  (unload),
       .m_corr  (corr)
   );
@@ -214,6 +223,8 @@ module hdfe_align (
   wire        [WIDE_W-1:0] err_power;
   wire        [WIDE_W-1:0] x_power;
   wire        [PEAK_W-1:0] power_peak;
+  wire signed [WIDE_W-1:0] step_sum;
+  wire        [WIDE_W-1:0] step_power;
 
   hdfe_align_solve u_solve (
       .clk       (clk),
@@ -222,6 +233,7 @@ module hdfe_align (
       .start_lag ((state_reg == S_LAG_SOLVE) && !wait_reg),
       .start_gain((state_reg == S_GAIN_SOLVE) && !wait_reg),
       .start_err ((state_reg == S_ERR_SOLVE) && !wait_reg),
+      .start_step((state_reg == S_STEP_SOLVE) && !wait_reg),
       .num       (num),
       .den       (den),
       .gain_sum_i(gain_sum_i),
@@ -229,6 +241,8 @@ module hdfe_align (
       .u_power   (u_power),
       .err_power (err_power),
       .x_power   (x_power),
+      .step_sum  (step_sum),
+      .step_power(step_power),
       .done      (solve_done),
       .mu        (solve_mu),
       .gain_i    (solve_gain_i),
@@ -243,7 +257,7 @@ module hdfe_align (
   wire                coef_done;
   wire                farrow_valid;
   wire [2*CPLX_W-1:0] farrow_y;
-  reg  [2*CPLX_W-1:0] u_delay_reg                  [0:FARROW_LAT-1];
+  reg  [4*CPLX_W-1:0] u_delay_reg                  [0:FARROW_LAT-1];
   reg  [2*CPLX_W-1:0] x_delay_reg                  [0:FARROW_LAT-1];
   wire                pass_adv = adv && !corr_mode;
 
@@ -252,7 +266,7 @@ module hdfe_align (
       .rst_n     (rst_n),
       .abort     (abort),
       .coef_start((state_reg == S_COEF) && !wait_reg),
-      .fraction  (mu_reg[15:0]),
+      .fraction  (delay_reg[15:0]),
       .coef_done (coef_done),
       .s_valid   (pass_adv),
       .s_taps    (y_taps),
@@ -264,7 +278,7 @@ module hdfe_align (
   always @(posedge clk) begin
     if (!rst_n) begin
       for (stage = 0; stage < FARROW_LAT; stage = stage + 1) begin
-        u_delay_reg[stage] <= {(2 * CPLX_W) {1'b0}};
+        u_delay_reg[stage] <= {(4 * CPLX_W) {1'b0}};
         x_delay_reg[stage] <= {(2 * CPLX_W) {1'b0}};
       end
     end else begin
@@ -292,7 +306,7 @@ module hdfe_align (
       .clear     (load && !corr_mode),
       .s_valid   (farrow_valid),
       .s_y       (farrow_y),
-      .s_u       (u_delay_reg[FARROW_LAT-1]),
+      .s_u       (u_delay_reg[FARROW_LAT-1][3*CPLX_W-1:CPLX_W]),
       .s_x       (x_delay_reg[FARROW_LAT-1]),
       .inv_i     (inv_i_reg),
       .inv_q     (inv_q_reg),
@@ -307,6 +321,19 @@ module hdfe_align (
       .m_z0      (fit_z0),
       .m_z1      (fit_z1),
       .m_u       (fit_u)
+  );
+
+  hdfe_align_slope u_slope (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .abort     (abort),
+      .clear     (load && !corr_mode),
+      .s_u       (u_delay_reg[FARROW_LAT-1]),
+      .s_valid   (fit_valid),
+      .s_z0      (fit_z0),
+      .s_z1      (fit_z1),
+      .step_sum  (step_sum),
+      .step_power(step_power)
   );
 
   // z_peak rounded up to 24 significant bits
@@ -371,6 +398,14 @@ module hdfe_align (
   reg [FP_W-1:0] err_work_reg;
   reg done_reg;
 
+  // delay step and the moved delay, clamped a cycle later
+  reg signed [16:0] delta_reg;
+  reg signed [DELAY_W:0] moved_reg;
+  wire signed [DELAY_W:0] moved = {delay_reg[DELAY_W-1], delay_reg} -
+      {{(DELAY_W - 16) {delta_reg[16]}}, delta_reg};
+  wire signed [DELAY_W-1:0] peak_delay = {{1'b0, peak_index} - 7'd32, 16'd0};
+  wire signed [DELAY_W-1:0] lag_delay = delay_reg + {{(DELAY_W - 17) {solve_mu[16]}}, solve_mu};
+
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       state_reg      <= S_IDLE;
@@ -381,6 +416,10 @@ module hdfe_align (
       ready_reg      <= 1'b0;
       beat_phase_reg <= 1'b0;
       done_reg       <= 1'b0;
+      delay_reg      <= {DELAY_W{1'b0}};
+      round_reg      <= 2'd0;
+      delta_reg      <= 17'sd0;
+      moved_reg      <= {(DELAY_W + 1) {1'b0}};
     end else begin
       done_reg <= 1'b0;
       case (state_reg)
@@ -389,6 +428,7 @@ module hdfe_align (
           if (start) begin
             state_reg <= S_CORR_LOAD;
             group_reg <= 2'd0;
+            round_reg <= 2'd0;
             fail_reg  <= 1'b0;
             ready_reg <= 1'b0;
           end else if (pass_req && ready_reg) begin
@@ -436,8 +476,7 @@ module hdfe_align (
 
         S_PEAK: begin
           if (peak_done) begin
-            peak_index_reg <= peak_index;
-            mu_reg         <= 17'sd0;
+            delay_reg <= peak_delay;
             if (peak_zero) begin
               fail_reg  <= 1'b1;
               state_reg <= S_FINISH;
@@ -447,14 +486,18 @@ module hdfe_align (
           end
         end
 
-        S_LAG_SOLVE, S_GAIN_SOLVE, S_ERR_SOLVE: begin
+        S_LAG_SOLVE, S_GAIN_SOLVE, S_ERR_SOLVE, S_STEP_SOLVE: begin
           wait_reg <= 1'b1;
           if (wait_reg && solve_done) begin
             wait_reg <= 1'b0;
             case (state_reg)
               S_LAG_SOLVE: begin
-                mu_reg    <= solve_mu;
+                delay_reg <= lag_delay;
                 state_reg <= S_COEF;
+              end
+              S_STEP_SOLVE: begin
+                delta_reg <= (step_power == 0) ? 17'sd0 : solve_mu;
+                state_reg <= S_STEP_MOVE;
               end
               S_GAIN_SOLVE: begin
                 gain_i_work_reg <= solve_gain_i;
@@ -478,11 +521,25 @@ module hdfe_align (
           end
         end
 
+        S_STEP_MOVE: begin
+          count_reg <= count_reg + 1'b1;
+          moved_reg <= moved;
+          if (count_reg != 0) begin
+            count_reg <= {COUNT_W{1'b0}};
+            round_reg <= round_reg + 1'b1;
+            state_reg <= S_COEF;
+            if (moved_reg > DELAY_MAX) delay_reg <= DELAY_MAX[DELAY_W-1:0];
+            else if (moved_reg < DELAY_MIN) delay_reg <= DELAY_MIN[DELAY_W-1:0];
+            else delay_reg <= moved_reg[DELAY_W-1:0];
+          end
+        end
+
+        // the second step pass keeps the first inverse gain
         S_COEF: begin
           wait_reg <= 1'b1;
           if (wait_reg && coef_done) begin
             wait_reg  <= 1'b0;
-            state_reg <= S_GAIN_LOAD;
+            state_reg <= (round_reg == 2'd1) ? S_ERR_LOAD : S_GAIN_LOAD;
           end
         end
 
@@ -492,7 +549,10 @@ module hdfe_align (
               ((state_reg == S_ERR_DRAIN) && (count_reg == ERR_DRAIN_LAST[COUNT_W-1:0])) ||
               ((state_reg == S_STREAM_DRAIN) && (count_reg == STREAM_DRAIN_LAST[COUNT_W-1:0]))) begin
             count_reg <= {COUNT_W{1'b0}};
-            state_reg <= (state_reg == S_STREAM_DRAIN) ? S_IDLE : state_reg + 1'b1;
+            if (state_reg == S_STREAM_DRAIN) state_reg <= S_IDLE;
+            else if ((state_reg == S_ERR_DRAIN) && (round_reg != DELAY_LAST_ROUND[1:0]))
+              state_reg <= S_STEP_SOLVE;
+            else state_reg <= state_reg + 1'b1;
           end
         end
 
@@ -508,13 +568,25 @@ module hdfe_align (
   end
 
   // results, changed only with done
-  reg [     7:0] lag_reg;
-  reg [FP_W-1:0] frac_reg;
-  reg [FP_W-1:0] gain_i_reg;
-  reg [FP_W-1:0] gain_q_reg;
-  reg [FP_W-1:0] err_reg;
-  reg [FP_W-1:0] z_peak_reg;
-  reg            fail_out_reg;
+  reg [        7:0] lag_reg;
+  reg [   FP_W-1:0] frac_reg;
+  reg [   FP_W-1:0] gain_i_reg;
+  reg [   FP_W-1:0] gain_q_reg;
+  reg [   FP_W-1:0] err_reg;
+  reg [   FP_W-1:0] z_peak_reg;
+  reg               fail_out_reg;
+
+  // lag rounded from the delay, the fraction is the rest
+  reg [DELAY_W-2:0] delay_round_reg;
+
+  // the rounded delay fits 22 bits, so the top bit is dropped before the add
+  always @(posedge clk) begin
+    if (!rst_n) delay_round_reg <= {(DELAY_W - 1) {1'b0}};
+    else delay_round_reg <= delay_reg[DELAY_W-2:0] + 22'd32768;
+  end
+
+  wire [ 5:0] lag_bits = delay_round_reg[21:16];
+  wire [15:0] frac_bits = {~delay_round_reg[15], delay_round_reg[14:0]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -537,8 +609,8 @@ module hdfe_align (
         err_reg    <= {FP_W{1'b0}};
         z_peak_reg <= {FP_W{1'b0}};
       end else begin
-        lag_reg    <= {2'd0, peak_index_reg} - 8'd32;
-        frac_reg   <= pack_int({{(PEAK_W - 15) {mu_reg[16]}}, mu_reg}, -10'sd16);
+        lag_reg    <= {{2{lag_bits[5]}}, lag_bits};
+        frac_reg   <= pack_int({{(PEAK_W - 14) {frac_bits[15]}}, frac_bits}, -10'sd16);
         gain_i_reg <= gain_i_work_reg;
         gain_q_reg <= gain_q_work_reg;
         err_reg    <= err_work_reg;

@@ -7,6 +7,7 @@ module hdfe_align_solve (
     input  wire                                 start_lag,
     input  wire                                 start_gain,
     input  wire                                 start_err,
+    input  wire                                 start_step,
     input  wire signed [   `HDFE_ALIGN_KEY_W:0] num,
     input  wire        [   `HDFE_ALIGN_KEY_W:0] den,
     input  wire signed [`HDFE_ALIGN_WIDE_W-1:0] gain_sum_i,
@@ -14,6 +15,8 @@ module hdfe_align_solve (
     input  wire        [`HDFE_ALIGN_WIDE_W-1:0] u_power,
     input  wire        [`HDFE_ALIGN_WIDE_W-1:0] err_power,
     input  wire        [`HDFE_ALIGN_WIDE_W-1:0] x_power,
+    input  wire signed [`HDFE_ALIGN_WIDE_W-1:0] step_sum,
+    input  wire        [`HDFE_ALIGN_WIDE_W-1:0] step_power,
     output wire                                 done,
     output wire signed [                  16:0] mu,
     output wire        [        `HDFE_FP_W-1:0] gain_i,
@@ -37,33 +40,37 @@ module hdfe_align_solve (
   localparam [1:0] OP_RECIP = `HDFE_ALIGN_OP_RECIP;
 
   // program steps
-  localparam [3:0] STEP_LAG = 4'd0;
-  localparam [3:0] STEP_GAIN = 4'd4;
-  localparam [3:0] STEP_ERR = 4'd11;
+  localparam [4:0] STEP_LAG = 5'd0;
+  localparam [4:0] STEP_GAIN = 5'd4;
+  localparam [4:0] STEP_ERR = 5'd11;
+  localparam [4:0] STEP_DELAY = 5'd15;
 
   // operand sources
-  localparam [2:0] SRC_NUM = 3'd0;
-  localparam [2:0] SRC_DEN = 3'd1;
-  localparam [2:0] SRC_U = 3'd2;
-  localparam [2:0] SRC_GAIN = 3'd3;
-  localparam [2:0] SRC_X = 3'd4;
-  localparam [2:0] SRC_ERR = 3'd5;
-  localparam [2:0] SRC_REG = 3'd6;
-  localparam [2:0] SRC_CONJ = 3'd7;
+  localparam [3:0] SRC_NUM = 4'd0;
+  localparam [3:0] SRC_DEN = 4'd1;
+  localparam [3:0] SRC_U = 4'd2;
+  localparam [3:0] SRC_GAIN = 4'd3;
+  localparam [3:0] SRC_X = 4'd4;
+  localparam [3:0] SRC_ERR = 4'd5;
+  localparam [3:0] SRC_REG = 4'd6;
+  localparam [3:0] SRC_CONJ = 4'd7;
+  localparam [3:0] SRC_SLOPE = 4'd8;
+  localparam [3:0] SRC_SLOPE_POWER = 4'd9;
 
   reg        [       1:0] step_op;
-  reg        [       2:0] step_src;
+  reg        [       3:0] step_src;
   reg        [       1:0] step_a;
   reg        [       1:0] step_k;
   reg        [       1:0] step_dst;
   reg                     step_last;
 
-  reg        [       3:0] step_reg;
+  reg        [       4:0] step_reg;
+  reg                     delay_mode_reg;
   reg                     busy_reg;
   reg                     issue_reg;
-  reg signed [MANT_W-1:0] f_i_reg   [0:REGS-1];
-  reg signed [MANT_W-1:0] f_q_reg   [0:REGS-1];
-  reg signed [ EXP_W-1:0] f_exp_reg [0:REGS-1];
+  reg signed [MANT_W-1:0] f_i_reg        [0:REGS-1];
+  reg signed [MANT_W-1:0] f_q_reg        [0:REGS-1];
+  reg signed [ EXP_W-1:0] f_exp_reg      [0:REGS-1];
 
   always @(*) begin
     step_op   = OP_NORM;
@@ -74,20 +81,20 @@ module hdfe_align_solve (
     step_last = 1'b0;
     case (step_reg)
       // fractional lag: num / den
-      4'd0: begin
+      5'd0: begin
         step_src = SRC_NUM;
         step_dst = 2'd0;
       end
-      4'd1: begin
+      5'd1: begin
         step_src = SRC_DEN;
         step_dst = 2'd1;
       end
-      4'd2: begin
+      5'd2: begin
         step_op  = OP_RECIP;
         step_a   = 2'd1;
         step_dst = 2'd1;
       end
-      4'd3: begin
+      5'd3: begin
         step_op   = OP_MUL;
         step_a    = 2'd0;
         step_k    = 2'd1;
@@ -95,36 +102,36 @@ module hdfe_align_solve (
         step_last = 1'b1;
       end
       // gain and its inverse
-      4'd4: begin
+      5'd4: begin
         step_src = SRC_U;
         step_dst = 2'd0;
       end
-      4'd5: begin
+      5'd5: begin
         step_src = SRC_GAIN;
         step_dst = 2'd1;
       end
-      4'd6: begin
+      5'd6: begin
         step_op  = OP_RECIP;
         step_a   = 2'd0;
         step_dst = 2'd2;
       end
-      4'd7: begin
+      5'd7: begin
         step_op  = OP_MUL;
         step_a   = 2'd1;
         step_k   = 2'd2;
         step_dst = 2'd1;
       end
-      4'd8: begin
+      5'd8: begin
         step_op  = OP_MAG;
         step_a   = 2'd1;
         step_dst = 2'd2;
       end
-      4'd9: begin
+      5'd9: begin
         step_op  = OP_RECIP;
         step_a   = 2'd2;
         step_dst = 2'd2;
       end
-      4'd10: begin
+      5'd10: begin
         step_op   = OP_MUL;
         step_src  = SRC_CONJ;
         step_a    = 2'd1;
@@ -133,24 +140,45 @@ module hdfe_align_solve (
         step_last = 1'b1;
       end
       // error power
-      4'd11: begin
+      5'd11: begin
         step_src = SRC_X;
         step_dst = 2'd0;
       end
-      4'd12: begin
+      5'd12: begin
         step_src = SRC_ERR;
         step_dst = 2'd1;
       end
-      4'd13: begin
+      5'd13: begin
         step_op  = OP_RECIP;
         step_a   = 2'd0;
         step_dst = 2'd2;
       end
-      default: begin
+      5'd14: begin
         step_op   = OP_MUL;
         step_a    = 2'd1;
         step_k    = 2'd2;
         step_dst  = 2'd1;
+        step_last = 1'b1;
+      end
+      // delay step: S / P
+      5'd15: begin
+        step_src = SRC_SLOPE;
+        step_dst = 2'd0;
+      end
+      5'd16: begin
+        step_src = SRC_SLOPE_POWER;
+        step_dst = 2'd1;
+      end
+      5'd17: begin
+        step_op  = OP_RECIP;
+        step_a   = 2'd1;
+        step_dst = 2'd1;
+      end
+      default: begin
+        step_op   = OP_MUL;
+        step_a    = 2'd0;
+        step_k    = 2'd1;
+        step_dst  = 2'd0;
         step_last = 1'b1;
       end
     endcase
@@ -199,6 +227,16 @@ module hdfe_align_solve (
         op_q   = {WIDE_W{1'b0}};
         op_exp = {EXP_W{1'b0}};
       end
+      SRC_SLOPE: begin
+        op_i   = step_sum;
+        op_q   = {WIDE_W{1'b0}};
+        op_exp = {EXP_W{1'b0}};
+      end
+      SRC_SLOPE_POWER: begin
+        op_i   = step_power;
+        op_q   = {WIDE_W{1'b0}};
+        op_exp = {EXP_W{1'b0}};
+      end
       SRC_CONJ: op_q = {{(WIDE_W - MANT_W) {conj_q[MANT_W-1]}}, conj_q};
       default:  ;
     endcase
@@ -232,10 +270,11 @@ module hdfe_align_solve (
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
-      step_reg   <= STEP_LAG;
-      busy_reg   <= 1'b0;
-      issue_reg  <= 1'b0;
-      finish_reg <= 2'd0;
+      step_reg       <= STEP_LAG;
+      delay_mode_reg <= 1'b0;
+      busy_reg       <= 1'b0;
+      issue_reg      <= 1'b0;
+      finish_reg     <= 2'd0;
       for (index = 0; index < REGS; index = index + 1) begin
         f_i_reg[index]   <= {MANT_W{1'b0}};
         f_q_reg[index]   <= {MANT_W{1'b0}};
@@ -244,10 +283,14 @@ module hdfe_align_solve (
     end else begin
       issue_reg  <= 1'b0;
       finish_reg <= {finish_reg[0], 1'b0};
-      if (!busy_reg && (start_lag || start_gain || start_err)) begin
-        busy_reg  <= 1'b1;
-        issue_reg <= 1'b1;
-        step_reg  <= start_lag ? STEP_LAG : (start_gain ? STEP_GAIN : STEP_ERR);
+      if (!busy_reg && (start_lag || start_gain || start_err || start_step)) begin
+        busy_reg       <= 1'b1;
+        issue_reg      <= 1'b1;
+        delay_mode_reg <= start_step;
+        if (start_lag) step_reg <= STEP_LAG;
+        else if (start_gain) step_reg <= STEP_GAIN;
+        else if (start_err) step_reg <= STEP_ERR;
+        else step_reg <= STEP_DELAY;
       end else if (busy_reg && res_valid) begin
         f_i_reg[step_dst]   <= res_i;
         f_q_reg[step_dst]   <= res_q;
@@ -263,13 +306,13 @@ module hdfe_align_solve (
     end
   end
 
-  // fractional lag in units of 2^-16
+  // fractional lag and delay step in units of 2^-16, S / P being half the step
   localparam signed [MU_W-1:0] MU_MAX = 17'sd32768;
   localparam signed [MU_W-1:0] MU_MIN = -17'sd32768;
   localparam signed [MU_W+1:0] LEFT_MAX = 19'sd32768;
   localparam signed [MU_W+1:0] LEFT_MIN = -19'sd32768;
 
-  wire signed [EXP_W-1:0] mu_k = f_exp_reg[0] + 15;
+  wire signed [EXP_W-1:0] mu_k = f_exp_reg[0] + (delay_mode_reg ? 10'sd17 : 10'sd15);
   /* verilator lint_off UNUSEDSIGNAL */
   wire [EXP_W-1:0] mu_right = -mu_k - 1;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -20,12 +20,19 @@ module hdfe_align_check (
     input logic        results_ready,
     input logic        fifo_hold,
     input logic        windows_ready,
-    input logic        adv
+    input logic        adv,
+    input logic [22:0] delay,
+    input logic [ 1:0] round
 );
 
   localparam int STREAM_SAMPLES = 16256;
-  localparam int RUN_MAX = 30000;
+  localparam int RUN_MAX = 60000;
   localparam int WORD_MAX = 2047;
+  localparam int DELAY_MIN = -2129920;
+  localparam int DELAY_MAX = 2064383;
+
+  logic signed [22:0] delay_value;
+  assign delay_value = delay;
 
   logic busy_reg;
   logic streaming_reg;
@@ -139,6 +146,16 @@ module hdfe_align_check (
   assert property (@(posedge clk) disable iff (!rst_n) adv |-> windows_ready)
   else $error("window advanced before its words arrived");
 
+  // delay steps
+  delay_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      delay_value >= DELAY_MIN && delay_value <= DELAY_MAX)
+  else $error("delay outside the interpolator's reach");
+
+  two_steps_only :
+  assert property (@(posedge clk) disable iff (!rst_n) round <= 2'd2)
+  else $error("more than two delay steps");
+
   // abort
   abort_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -169,5 +186,7 @@ bind hdfe_align hdfe_align_check u_align_check (
     .results_ready(ready_reg),
     .fifo_hold    (hold_reg),
     .windows_ready(windows_ready),
-    .adv          (adv)
+    .adv          (adv),
+    .delay        (delay_reg),
+    .round        (round_reg)
 );
