@@ -75,9 +75,12 @@ synth-%:
 mutants:
 	python3 dv/mutants/run_mutants.py
 
-.PHONY: equiv
+.PHONY: equiv formal
 equiv:
 	python3 dv/formal/equiv/run_equiv.py
+
+formal:
+	python3 dv/formal/run_formal.py
 
 papr:
 	python3 dv/tests/measure_papr.py
@@ -92,7 +95,7 @@ aclr-loop:
 regs:
 	python3 sw/gen_regs.py
 
-ci: lint test elab mutants equiv
+ci: lint test elab formal mutants equiv
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,16 @@
+module hdfe_ram_sp #(
+    parameter WIDTH  = 32,
+    parameter DEPTH  = 256,
+    parameter ADDR_W = 8
+) (
+    input  wire              clk,
+    input  wire              en,
+    input  wire              we,
+    input  wire [ADDR_W-1:0] addr,
+    input  wire [ WIDTH-1:0] wdata,
+    output wire [ WIDTH-1:0] rdata
+);
+
+  // contents are left out, the read data is free in every cycle
+
+endmodule
