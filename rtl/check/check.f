@@ -6,6 +6,7 @@ rtl/check/hdfe_axis_check.sv
 rtl/check/hdfe_cfr_check.sv
 rtl/check/hdfe_clip_check.sv
 rtl/check/hdfe_commit_check.sv
+rtl/check/hdfe_commit_rules_check.sv
 rtl/check/hdfe_dpd_check.sv
 rtl/check/hdfe_ingress_check.sv
 rtl/check/hdfe_lut_builder_check.sv

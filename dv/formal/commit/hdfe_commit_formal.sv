@@ -95,7 +95,6 @@ module hdfe_commit_formal (
       assume (!req_cancel);
       assume (!(req_flip && eng_owner));
     end
-    if (!path_rst_n) assume (!accept);
   end
 
   // The time count starts near zero and never wraps in service, so the proof
@@ -215,6 +214,9 @@ module hdfe_commit_formal (
   wire path_fall = past_path_rst_n & ~path_rst_n;
   wire time_step = time_count == past_time + 1'b1;
   wire tag_due = {1'b0, time_count} >= {1'b0, rec_tag};
+
+  // the input skid still takes a sample in the first cycle of a path reset
+  always @* if (!path_rst_n && !path_fall) assume (!accept);
 
   always @(posedge clk) begin
     past_valid <= rst_n;

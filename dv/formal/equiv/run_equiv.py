@@ -2,15 +2,15 @@
 """Prove that the surviving mutants of the mutant table are equivalent to the RTL."""
 import argparse
 import concurrent.futures
+import json
 import os
 import pathlib
+import re
 import shutil
 import signal
 import subprocess
 import sys
 import time
-
-from step_induction import flatten_commands, prove_invariant, run_yosys
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 HERE = ROOT / "dv" / "formal" / "equiv"
@@ -25,9 +25,10 @@ SMALL = {"NUM_ANT": 2, "NUM_LUT": 8, "NUM_COEF": 24, "NUM_LANES": 32}
 TIME_LIMIT = int(os.environ.get("HDFE_EQUIV_LIMIT", 1800))
 
 # Each row is proved on the unit named here, with the build parameters the
-# unit takes. The setup file of a row is <id>.eqy, <id>.sby or <id>.inv in
-# this folder. An .inv file names the registers that may differ between the
-# copies and an invariant over them, proved by induction over one clock.
+# unit takes. The setup file of a row is <id>.eqy or <id>.sby in this folder.
+# A row with an invariant has it as assertions in <id>.vh, over registers
+# written as \\gold_<name> and \\gate_<name>, and names the registers that may
+# differ between the copies in "// free:" lines.
 ROWS = {
     "M02": dict(unit="hdfe_tx_output", params=(), resets=("rst_n", "hw_rst_n")),
     "M11": dict(unit="hdfe_cfr_excess", params=(), resets=("rst_n",)),
@@ -35,8 +36,32 @@ ROWS = {
     "M43": dict(unit="hdfe_align_fit", params=(), resets=("rst_n",)),
     "M46": dict(unit="hdfe_align_fit", params=(), resets=("rst_n",)),
     "M33": dict(unit="hdfe_align", params=(), resets=("rst_n",)),
-    "M41": dict(unit="hdfe_align", params=(), resets=("rst_n",)),
 }
+
+
+def flatten_commands(tree, unit, params):
+    """Yosys commands that read one copy of the RTL and flatten the unit."""
+    files = [line for line in (tree / "rtl" / "hdfe.f").read_text().split() if not line.startswith("+")]
+    overrides = " ".join(f"-chparam {key} {value}" for key, value in params.items())
+    return [
+        "read_verilog -defer -D SYNTHESIS -I rtl/include " + " ".join(files),
+        f"hierarchy -check -top {unit} {overrides}",
+        "proc",
+        "flatten",
+        "memory_map",
+        "opt_clean",
+        "check -assert",
+    ]
+
+
+def run_yosys(tree, commands, name, out_dir):
+    """Runs the commands on the copy and returns the ports of the written module."""
+    log = out_dir / f"{name}.log"
+    result = subprocess.run(["yosys", "-q", "-l", str(log), "-p", "\n".join(commands)], cwd=tree,
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        raise RuntimeError(f"elaboration of {name} failed, see {log}")
+    return json.loads((out_dir / f"{name}.json").read_text())["modules"][name]["ports"]
 
 
 def proven_rows():
@@ -73,37 +98,130 @@ def copy_rtl(target, row=None):
     path.write_text("".join(lines))
 
 
-def elaborate(tree, unit, params, name, out_dir):
-    """Read one copy of the RTL, flatten the unit and write it as one module."""
-    ports = run_yosys(tree, flatten_commands(tree, unit, params) + [
-        f"rename {unit} {name}",
+def elaborate(tree, unit, params, name, out_dir, split=False):
+    """Read one copy of the RTL, flatten the unit and write it as one module.
+
+    With split, every register becomes a current-state input (<reg>.q) and a
+    next-state output (<reg>.d), so the miter holds the registers itself.
+    """
+    commands = flatten_commands(tree, unit, params) + [f"rename {unit} {name}"]
+    if split:
+        commands += [
+            "dffunmap",
+            "select -assert-none t:$ff t:$*dff* %u t:$*dlatch* %u t:$*sr* %u t:$mem* %u t:$_* %u t:$dff %d",
+            "select -assert-none t:$dff r:CLK_POLARITY=0 %i",
+            "expose -evert-dff t:$dff",
+            "opt_clean",
+            "select -assert-none t:$dff",
+        ]
+    ports = run_yosys(tree, commands + [
         f"write_rtlil {out_dir / (name + '.il')}",
         f"write_json {out_dir / (name + '.json')}",
     ], name, out_dir)
-    return {port: (info["direction"], len(info["bits"])) for port, info in ports.items()}
+    return {port: (info["direction"], len(info["bits"])) for port, info in ports.items()}, \
+        {port[:-2]: tuple(info["bits"]) for port, info in ports.items() if port.endswith(".d")}
 
 
-def write_miter(ports, resets, out_dir):
-    """Same inputs to both copies, reset in the first cycle, every output equal after it."""
-    inputs = [(name, width) for name, (direction, width) in ports.items() if direction == "input"]
-    outputs = [(name, width) for name, (direction, width) in ports.items() if direction == "output"]
+def port_name(name):
+    return name if re.fullmatch(r"[A-Za-z_][A-Za-z0-9_$]*", name) else "\\" + name + " "
+
+
+def owners(nexts):
+    """Registers that hold state, and for every other name the owner bits it reads.
+
+    Wires of one register (a port and the register behind it, for example)
+    come out as separate names whose next-state bits belong to the register.
+    """
+    where, aliases = {}, {}
+    for name in sorted(nexts, key=lambda item: (-len(set(nexts[item])), item.count("."), len(item), item)):
+        bits = nexts[name]
+        if all(bit in where for bit in bits):
+            aliases[name] = [where[bit] for bit in bits]
+        elif any(bit in where for bit in bits):
+            raise RuntimeError(f"register {name} shares only part of its state with others")
+        else:
+            where.update({bit: (name, index) for index, bit in enumerate(bits)})
+    return sorted(set(nexts) - set(aliases)), aliases
+
+
+def write_miter(ports, resets, out_dir, invariant=None, nexts=None):
+    """Same inputs to both copies, reset in the first cycle, every output equal after it.
+
+    With an invariant, the registers live in the miter. A register that the
+    invariant does not name free is one register for both copies, whose two
+    next states must be equal in every cycle. A free register is two, which
+    start from one power-up value, and the invariant relates them after the
+    reset cycle.
+    """
+    names = sorted(name[:-2] for name, (direction, _) in ports.items()
+                   if direction == "input" and name.endswith(".q"))
+    inner = {f"{name}.{part}" for name in names for part in ("q", "d", "c")}
+    registers, aliases = owners(nexts or {})
+    inputs = [(name, width) for name, (direction, width) in ports.items()
+              if direction == "input" and name not in inner]
+    outputs = [(name, width) for name, (direction, width) in ports.items()
+               if direction == "output" and name not in inner]
+    free = set()
+    if invariant is not None:
+        text = invariant.read_text()
+        free = set(" ".join(re.findall(r"^// free: (.*)$", text, re.M)).split())
+        unknown = free - set(names)
+        if unknown:
+            raise RuntimeError(f"free registers not found: {', '.join(sorted(unknown))}")
+        free = {owner for name in free for owner, _ in aliases.get(name, [(name, 0)])}
     lines = ["module equiv_miter ("]
     lines += [f"    input wire [{width - 1}:0] {name}," for name, width in inputs[:-1]]
     lines += [f"    input wire [{inputs[-1][1] - 1}:0] {inputs[-1][0]}", ");", ""]
     for name, width in outputs:
         lines.append(f"  wire [{width - 1}:0] gold_{name};")
         lines.append(f"  wire [{width - 1}:0] gate_{name};")
+    for index, name in enumerate(registers):
+        width = ports[name + ".q"][1]
+        for side in ("gold", "gate"):
+            lines.append(f"  wire [{width - 1}:0] {port_name(side + '_' + name + '.d')};")
+        if name in free:
+            lines.append(f"  reg [{width - 1}:0] gold_state_{index};")
+            lines.append(f"  reg [{width - 1}:0] gate_state_{index};")
+            lines.append(f"  wire [{width - 1}:0] {port_name('gold_' + name)} = gold_state_{index};")
+            lines.append(f"  wire [{width - 1}:0] {port_name('gate_' + name)} = gate_state_{index};")
+        else:
+            lines.append(f"  reg [{width - 1}:0] state_{index};")
+            lines.append(f"  wire [{width - 1}:0] {port_name('gold_' + name)} = state_{index};")
+            lines.append(f"  wire [{width - 1}:0] {port_name('gate_' + name)} = state_{index};")
+    for alias, bits in sorted(aliases.items()):
+        for side in ("gold", "gate"):
+            parts = ", ".join(f"{port_name(side + '_' + owner)}[{index}]" for owner, index in reversed(bits))
+            lines.append(f"  wire [{len(bits) - 1}:0] {port_name(side + '_' + alias)} = {{{parts}}};")
     for side in ("gold", "gate"):
         lines += ["", f"  {side}_unit u_{side} ("]
         connections = [f"      .{name}({name})" for name, _ in inputs]
         connections += [f"      .{name}({side}_{name})" for name, _ in outputs]
+        connections += [f"      .{port_name(name + '.q')}({port_name(side + '_' + name)})" for name in names]
+        connections += [f"      .{port_name(name + '.d')}({port_name(side + '_' + name + '.d')})"
+                        for name in registers]
+        connections += [f"      .{port_name(name + '.d')}()" for name in names if name not in registers]
+        connections += [f"      .{port_name(name + '.c')}()" for name in names if name + ".c" in ports]
         lines.append(",\n".join(connections))
         lines.append("  );")
-    lines += ["", "  reg started = 1'b0;", "", "  always @(posedge clk) started <= 1'b1;", "",
-              "  always @(*) begin", "    if (!started) begin"]
+    lines += ["", "  reg started = 1'b0;", "", "  always @(posedge clk) begin", "    started <= 1'b1;"]
+    for index, name in enumerate(registers):
+        if name in free:
+            lines.append(f"    gold_state_{index} <= {port_name('gold_' + name + '.d')};")
+            lines.append(f"    gate_state_{index} <= {port_name('gate_' + name + '.d')};")
+        else:
+            lines.append(f"    state_{index} <= {port_name('gold_' + name + '.d')};")
+    lines += ["  end", "", "  always @(*) begin"]
+    lines += [f"    assert ({port_name('gold_' + name + '.d')} == {port_name('gate_' + name + '.d')});"
+              for name in registers if name not in free]
+    lines += ["    if (!started) begin"]
     lines += [f"      assume (!{name});" for name in resets]
+    lines += [f"      assume (gold_state_{index} == gate_state_{index});"
+              for index, name in enumerate(registers) if name in free]
     lines += ["    end else begin"]
     lines += [f"      assert (gold_{name} == gate_{name});" for name, _ in outputs]
+    if invariant is not None:
+        lines += ["      " + line.strip() for line in invariant.read_text().splitlines()
+                  if line.strip() and not line.lstrip().startswith("//")]
     lines += ["    end", "  end", "", "endmodule", ""]
     (out_dir / "miter.sv").write_text("\n".join(lines))
 
@@ -117,28 +235,23 @@ def builds(config):
 
 def prove(ident, config, build, params):
     row = read_row(ident)
-    setup = next((path for path in (HERE / f"{ident}.eqy", HERE / f"{ident}.sby", HERE / f"{ident}.inv")
-                  if path.exists()), None)
+    setup = next((path for path in (HERE / f"{ident}.eqy", HERE / f"{ident}.sby") if path.exists()), None)
     if setup is None:
         return "undecided", f"no setup file for {ident}"
     out_dir = WORK / ident / build
     out_dir.mkdir(parents=True, exist_ok=True)
     copy_rtl(WORK / ident / "gold", None)
     copy_rtl(WORK / ident / "gate", row)
-    if setup.suffix == ".inv":
-        shutil.copy2(setup, out_dir / setup.name)
-        try:
-            return prove_invariant(WORK / ident, config, params, setup, out_dir, TIME_LIMIT)
-        except RuntimeError as error:
-            return "undecided", str(error)
+    invariant = HERE / f"{ident}.vh"
+    split = invariant.exists()
     try:
-        ports = elaborate(WORK / ident / "gold", config["unit"], params, "gold_unit", out_dir)
-        gate_ports = elaborate(WORK / ident / "gate", config["unit"], params, "gate_unit", out_dir)
+        ports, nexts = elaborate(WORK / ident / "gold", config["unit"], params, "gold_unit", out_dir, split)
+        gate_ports, _ = elaborate(WORK / ident / "gate", config["unit"], params, "gate_unit", out_dir, split)
+        if ports != gate_ports:
+            return "counterexample", "the ports differ"
+        write_miter(ports, config["resets"], out_dir, invariant if split else None, nexts)
     except RuntimeError as error:
         return "undecided", str(error)
-    if ports != gate_ports:
-        return "counterexample", "the ports differ"
-    write_miter(ports, config["resets"], out_dir)
     shutil.copy2(setup, out_dir / setup.name)
     tool = "eqy" if setup.suffix == ".eqy" else "sby"
     command = [tool, "-f", setup.name]

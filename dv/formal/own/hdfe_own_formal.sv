@@ -117,7 +117,6 @@ module hdfe_own_formal #(
       assume (!req_cancel);
       assume (!(req_flip && eng_owner));
     end
-    if (!path_rst_n) assume (!accept);
   end
 
   // The time count starts near zero and never wraps in service, so the proof
@@ -248,6 +247,12 @@ module hdfe_own_formal #(
   end
 
   wire tok_busy = (q_count != 2'd0) | mark_now;
+
+  // the input skid still takes a sample in the first cycle of a path reset
+  reg path_live;
+
+  always @(posedge clk) path_live <= rst_n & path_rst_n;
+  always @* if (!path_rst_n && !path_live) assume (!accept);
 
   // LUT port with its mirror left out
   wire                        s_lut_req_ready;

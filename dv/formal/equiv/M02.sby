@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_rtlil gold_unit.il
@@ -11,13 +12,9 @@ read -formal miter.sv
 hierarchy -top equiv_miter
 proc
 flatten
-# merging the registers of both copies gives them one power-up state
-opt_expr -keepdc
-opt_merge
-opt_clean
+# the copies share their registers, so the logic that does not differ merges
+opt -fast -keepdc
 prep -top equiv_miter
-techmap
-opt -fast
 setundef -anyseq
 
 [files]
