@@ -105,14 +105,29 @@
 #define HDFE_OUT_RAMP_W     16
 
 /* settings defaults */
-#define HDFE_DEF_CFR_THRESH 0x00007FFFu
-#define HDFE_DEF_CFR_CTRL   0x00000000u
-#define HDFE_DEF_CLIP_CEIL  0x00007FFFu
-#define HDFE_DEF_DPD_CTRL   0x40000001u
-#define HDFE_DEF_DPD_DELAY  0x44444444u
-#define HDFE_DEF_TRIM       0x00004000u
-#define HDFE_DEF_OUT_CTRL   0x00000001u
-#define HDFE_DEF_OUT_RAMP   0x00000040u
+#define HDFE_DEF_CFR_THRESH       0x00007FFFu
+#define HDFE_DEF_CFR_CTRL         0x00000000u
+#define HDFE_DEF_CLIP_CEIL        0x00007FFFu
+#define HDFE_DEF_DPD_CTRL         0x40000001u
+#define HDFE_DEF_DPD_DELAY        0x44444444u
+#define HDFE_DEF_DPD_DELAY0_LARGE 0x77665544u
+#define HDFE_DEF_DPD_DELAY1_LARGE 0x76655433u
+#define HDFE_DEF_DPD_DELAY2_LARGE 0x34675645u
+#define HDFE_DEF_DPD_DELAY0_SMALL 0x33665544u
+#define HDFE_DEF_DPD_DELAY1_SMALL 0x56654554u
+#define HDFE_DEF_TRIM             0x00004000u
+#define HDFE_DEF_OUT_CTRL         0x00000001u
+#define HDFE_DEF_OUT_RAMP         0x00000040u
+
+/* settings group bits that are stored, the others read zero */
+#define HDFE_KEEP_CFR_THRESH 0x0000FFFFu
+#define HDFE_KEEP_CFR_CTRL   0x0000FF03u
+#define HDFE_KEEP_CLIP_CEIL  0x0000FFFFu
+#define HDFE_KEEP_DPD_CTRL   0xFFFF0001u
+#define HDFE_KEEP_DPD_DELAY  0x77777777u
+#define HDFE_KEEP_TRIM       0xFFFFFFFFu
+#define HDFE_KEEP_OUT_CTRL   0x00000001u
+#define HDFE_KEEP_OUT_RAMP   0x0000FFFFu
 
 /* global registers */
 #define HDFE_REG_ID          0x0000u
@@ -135,26 +150,29 @@
 #define HDFE_IRQ_CAP_DONE    24
 #define HDFE_IRQ_CAP_DISCARD 25
 #define HDFE_IRQ_ADAPT_HALT  26
+#define HDFE_IRQ_LABEL_OVF   30
 
 /* observation registers */
-#define HDFE_REG_OBS_CTRL     0x0400u
-#define HDFE_REG_OBS_SETTLE   0x0404u
-#define HDFE_REG_OBS_STATUS   0x0408u
-#define HDFE_REG_CAP_TAG      0x040Cu
-#define HDFE_REG_CAP_TIME_LO  0x0410u
-#define HDFE_REG_CAP_TIME_HI  0x0414u
-#define HDFE_REG_CAP_REASON   0x0418u
-#define HDFE_REG_CAP_DONE     0x041Cu
-#define HDFE_REG_CAP_DISCARD  0x0420u
-#define HDFE_REG_TDD_CTRL     0x0424u
-#define HDFE_REG_TDD_T0_LO    0x0428u
-#define HDFE_REG_TDD_T0_HI    0x042Cu
-#define HDFE_REG_DL_PATTERN   0x0500u
-#define HDFE_DL_SLOTS         40
-#define HDFE_SYMBOLS_PER_SLOT 14
-#define HDFE_OBS_CONT_BIT     0
-#define HDFE_OBS_SINGLE_BIT   1
-#define HDFE_OBS_HOLD_BIT     2
+#define HDFE_REG_OBS_CTRL       0x0400u
+#define HDFE_REG_OBS_SETTLE     0x0404u
+#define HDFE_REG_OBS_STATUS     0x0408u
+#define HDFE_REG_CAP_TAG        0x040Cu
+#define HDFE_REG_CAP_TIME_LO    0x0410u
+#define HDFE_REG_CAP_TIME_HI    0x0414u
+#define HDFE_REG_CAP_REASON     0x0418u
+#define HDFE_REG_CAP_DONE       0x041Cu
+#define HDFE_REG_CAP_DISCARD    0x0420u
+#define HDFE_REG_TDD_CTRL       0x0424u
+#define HDFE_REG_TDD_T0_LO      0x0428u
+#define HDFE_REG_TDD_T0_HI      0x042Cu
+#define HDFE_REG_DL_PATTERN     0x0500u
+#define HDFE_DL_SLOTS           40
+#define HDFE_SYMBOLS_PER_SLOT   14
+#define HDFE_OBS_CONT_BIT       0
+#define HDFE_OBS_SINGLE_BIT     1
+#define HDFE_OBS_HOLD_BIT       2
+#define HDFE_OBS_LOST_CLEAR_BIT 3
+#define HDFE_OBS_ST_LOST_BIT    6
 
 /* capture discard reasons */
 #define HDFE_REASON_W       4
@@ -165,6 +183,7 @@
 #define HDFE_REASON_OBS_GAP 4u
 #define HDFE_REASON_UPLINK  5u
 #define HDFE_REASON_RESET   6u
+#define HDFE_REASON_LABEL   7u
 
 /* per-antenna registers */
 #define HDFE_REG_ANT_BASE    0x1000u
@@ -273,6 +292,8 @@
 #define HDFE_OVP_SHUT_STEP     0x008000000u
 #define HDFE_DEF_OVP_THRESH    0x00000000u
 #define HDFE_DEF_OVP_CTRL      0x00000000u
+#define HDFE_KEEP_OVP_THRESH   0xFFFFFFFFu
+#define HDFE_KEEP_OVP_CTRL     0x00000007u
 #define HDFE_ANT_OVP_STATUS    0x140u
 #define HDFE_ANT_METER_STATUS  0x144u
 #define HDFE_ANT_METER_LEN     0x148u
@@ -292,23 +313,27 @@
 #define HDFE_METER_SNAP_W      384
 
 /* engine window map and formats */
-#define HDFE_WIN_MAT_BASE   0x300000u
-#define HDFE_WIN_COEF_BASE  0x302000u
-#define HDFE_WIN_ENG_SIZE   0x002200u
-#define HDFE_MAT_WORDS      1024
-#define HDFE_MAT_ADDR_W     11
-#define HDFE_COEF_WORDS     64
-#define HDFE_MAT_ENTRY_W    64
-#define HDFE_FP_W           32
-#define HDFE_Z_W            18
-#define HDFE_Z_FRAC         15
-#define HDFE_STREAM_SAMPLES 16256
-#define HDFE_STREAM_OFFSET  64
-#define HDFE_LAG_SPAN       64
-#define HDFE_CORR_SAMPLES   2048
-#define HDFE_CAP_RD_W       11
-#define HDFE_FP_ADD_LAT     4
-#define HDFE_FP_MUL_LAT     4
+#define HDFE_WIN_MAT_BASE    0x300000u
+#define HDFE_WIN_COEF_BASE   0x302000u
+#define HDFE_WIN_ENG_SIZE    0x002200u
+#define HDFE_MAT_WORDS       1024
+#define HDFE_MAT_ADDR_W      11
+#define HDFE_COEF_WORDS      64
+#define HDFE_MAT_ENTRY_W     64
+#define HDFE_WIN_COEF_STATUS 0x3021F8u
+#define HDFE_COEF_STATUS     63
+#define HDFE_COEF_SEQ_W      16
+#define HDFE_COEF_VALID_BIT  16
+#define HDFE_FP_W            32
+#define HDFE_Z_W             18
+#define HDFE_Z_FRAC          15
+#define HDFE_STREAM_SAMPLES  16256
+#define HDFE_STREAM_OFFSET   64
+#define HDFE_LAG_SPAN        64
+#define HDFE_CORR_SAMPLES    2048
+#define HDFE_CAP_RD_W        11
+#define HDFE_FP_ADD_LAT      4
+#define HDFE_FP_MUL_LAT      4
 
 /* adaptation controller */
 #define HDFE_PHASE_W           4
@@ -359,12 +384,30 @@
 #define HDFE_LIM_SAT_W         16
 #define HDFE_DEF_ADAPT_MU      0x00004000u
 #define HDFE_DEF_ADAPT_DELTA   0x358637BDu
-#define HDFE_DEF_ADAPT_PIVOT   0x3727C5ACu
+#define HDFE_DEF_ADAPT_PIVOT   0x3649539Cu
 #define HDFE_DEF_ADAPT_MARGIN  0x3FA00000u
 #define HDFE_DEF_ADAPT_CEIL    0x3DCCCCCDu
 #define HDFE_DEF_ADAPT_LIMITS  0x00400043u
 #define HDFE_DEF_ADAPT_MIN_E   0x3F800000u
 #define HDFE_DEF_ADAPT_MIN_N   0x00002000u
+
+/* coefficient tables after reset */
+#define HDFE_DEF_COEF_MAP0_LARGE 0x30201000u
+#define HDFE_DEF_COEF_MAP1_LARGE 0x01605040u
+#define HDFE_DEF_COEF_MAP2_LARGE 0x41312111u
+#define HDFE_DEF_COEF_MAP3_LARGE 0x32221202u
+#define HDFE_DEF_COEF_MAP4_LARGE 0x04231303u
+#define HDFE_DEF_COEF_MAP5_LARGE 0x25152414u
+#define HDFE_DEF_COEF_MAP6_LARGE 0x36261635u
+#define HDFE_DEF_COEF_MAP7_LARGE 0x28182717u
+#define HDFE_DEF_COEF_MAP8_LARGE 0x39291938u
+#define HDFE_DEF_COEF_MAP9_LARGE 0x2B1B2A1Au
+#define HDFE_DEF_COEF_MAP0_SMALL 0x30201000u
+#define HDFE_DEF_COEF_MAP1_SMALL 0x01605040u
+#define HDFE_DEF_COEF_MAP2_SMALL 0x02312111u
+#define HDFE_DEF_COEF_MAP3_SMALL 0x13032212u
+#define HDFE_DEF_COEF_MAP4_SMALL 0x25152414u
+#define HDFE_DEF_COEF_MAP5_SMALL 0x27172616u
 
 /* accumulator */
 #define HDFE_NE_POW_W       17
