@@ -15,9 +15,10 @@ Running
 ``make test`` runs every unit and top-level test through pytest. ``make
 lint`` runs Verilator and slang on both builds, ``make elab`` reads the
 whole design into Yosys and checks for latches, combinational loops and
-undriven or multiply driven nets, ``make mutants`` runs the mutant
-table, and ``make equiv`` repeats the equivalence proofs of surviving
-mutants. ``make papr`` measures the crest-factor target on the RTL output, and ``make aclr-loop`` the closed-loop targets.
+undriven or multiply driven nets, ``make formal`` runs the SymbiYosys
+proofs of the commit engine and the bank ownership logic, ``make
+mutants`` runs the mutant table, and ``make equiv`` repeats the
+equivalence proofs of surviving mutants. ``make papr`` measures the crest-factor target on the RTL output, and ``make aclr-loop`` the closed-loop targets.
 
 Testbench
 ---------
@@ -241,6 +242,151 @@ are read back over the window where the specification allows a read.
 An APB read takes three cycles with its wait state, so the last test
 bounds the change to a window of four cycles instead of one cycle.
 
+Formal proofs
+-------------
+
+``make formal`` (``dv/formal/run_formal.py``) runs the SymbiYosys tasks
+below, three at a time, and fails when a task ends in any way other than
+the one listed, including an error, an undecided proof or its 600 s
+limit. The harnesses are read with the slang frontend of Yosys and proved
+with smtbmc and yices by k-induction, so every pass is unbounded. The
+induction depth and the run time of each task are given in the table.
+Lemmas over the commit engine's registers (the ``inv_`` assertions of the
+harness) close the induction and are proved with the properties.
+
+The commit engine task holds one ``hdfe_commit_engine`` and a model of its
+surroundings. The hardware reset is applied in the first cycle only. The
+rules of the register file are assumed: no request with ``MODE`` 3, no
+request together with a cancel and no flip request while the engine owns
+the banks. Samples are accepted in any cycle out of path reset and in the
+first cycle of a path reset, because the input skid still takes a sample
+then. The time count is free, so it can jump, hold or step back, but it
+stays below 2\ :sup:`63` and never wraps. Engine flip requests carry any
+epoch and bank, and the adaptation enable and the engine idle flag are
+free. The path is a queue of marked samples (token, flip, forced token)
+that leave in order at free times, at least one cycle after they enter,
+and a path reset empties it.
+
+The ownership tasks add the LUT bus port (``hdfe_dpd_lut_port`` with two
+LUTs) and the pulse memory of one CFR stage (``hdfe_cfr_pulse_mem``) to
+that model. Their RAM contents are left out and read data is free. Bus,
+builder and generator requests are free. The actuator's bank select loads
+``act_bank`` when a flip sample passes it, no sooner than 15 cycles after
+the landing, and follows ``act_bank`` during a path reset. The stage's
+working pulse bank loads the active group's bank when a token passes it,
+and the active group's bank takes any value when a commit lands.
+
+.. list-table:: Properties proved by ``make formal``
+   :header-rows: 1
+
+   * - property
+     - task, depth, time
+     - bound checker assertion
+   * - a landing, a flip and an engine flip need an accepted sample
+       (``land_on_accept``)
+     - commit, 6, 4 s
+     - ``land_needs_accept``, ``rule_eng_on_accept``
+   * - the active copy is taken exactly with the token, the token carries
+       the flip of its request, and a request lands at most once
+       (``copy_with_token``, ``token_carries_flip``, ``land_once``)
+     - commit
+     - ``rule_copy_with_token``, ``rule_token_carries_flip``,
+       ``rule_land_once``
+   * - the epoch steps by one on a landing, an engine flip or a path reset
+       and holds otherwise, and the bank toggles exactly on a flip
+       (``epoch_counts``, ``bank_on_flip_only``)
+     - commit
+     - ``epoch_steps``, ``epoch_holds``, ``bank_toggles_on_flip``,
+       ``bank_holds``
+   * - a tag lands only at or after its time with no jump since it was
+       armed, a tag less than 4 cycles ahead is rejected in the next
+       cycle, a tag 4 or more cycles ahead is armed, a jump, hold or step
+       back while armed is rejected and flagged in that cycle, and a
+       rejection never lands (``tag_lands_due``, ``tag_lead_rejected``,
+       ``tag_lead_armed``, ``tag_jump_rejected``, ``reject_not_landed``,
+       ``reject_only_tag``)
+     - commit
+     - ``rule_tag_lands_due``, ``rule_tag_lead_rejected``,
+       ``rule_tag_lead_armed``, ``rule_tag_jump_rejected``,
+       ``reject_never_lands``, ``rule_reject_only_tag``
+   * - at most one software commit is pending or in flight, at most one
+       engine flip is pending or in flight, the flight bits follow the
+       marked samples in the path, and a request while busy changes
+       nothing (``pending_or_flight``, ``eng_pending_or_flight``,
+       ``busy_bits``, ``flight_tracks_token``, ``eng_flight_tracks_flip``,
+       ``path_no_overflow``, ``busy_keeps_request``)
+     - commit
+     - ``rule_pending_or_flight``, ``rule_eng_pending_or_flight``,
+       ``rule_busy_bits``, ``rule_flight_tracks_token``,
+       ``rule_eng_flight_tracks_flip``, ``rule_path_no_overflow``,
+       ``busy_blocks_request``
+   * - a pending commit lands on the first eligible accepted sample: the
+       next accepted sample (mode 2), the next accepted start of symbol
+       (mode 1), or the first sample accepted at or after the tag (mode
+       0), unless the path is in reset or the forced token is in flight
+       (``sw_lands_when_due``)
+     - commit
+     - ``rule_sw_lands_when_due``
+   * - nothing lands while the forced token is in flight, and a tag that
+       comes due then is rejected (``nothing_behind_forced``,
+       ``tag_behind_forced_rejected``)
+     - commit
+     - ``no_landing_behind_forced``, ``rule_nothing_behind_forced``,
+       ``rule_tag_behind_forced_rejected``
+   * - an engine flip lands only with the epoch and bank it carries,
+       under engine ownership and never with a software landing, a stale
+       one is refused at the sample, and every pending flip is answered at
+       an accepted sample (``eng_done_matches``, ``eng_stale_refused``,
+       ``eng_answered``, ``eng_needs_owner``)
+     - commit
+     - ``rule_eng_done_matches``, ``rule_eng_stale_refused``,
+       ``engine_flip_answered``, ``engine_pending_needs_owner``
+   * - the engine becomes owner exactly when the enable is set, the engine
+       is idle and no software flip is pending, in flight or requested,
+       software becomes owner exactly when the enable is clear and no
+       engine flip is in flight, a pending engine flip is then refused,
+       and no software flip is busy under engine ownership
+       (``owner_grab_rule``, ``owner_grab_taken``, ``owner_release_rule``,
+       ``owner_release_taken``, ``owner_release_refuses``,
+       ``owner_excludes_sw_flip``)
+     - commit
+     - ``rule_owner_grab``, ``rule_owner_release``,
+       ``rule_owner_release_refuses``, ``owner_excludes_sw_flip``
+   * - a pulse bank is written only when neither the active group nor the
+       working copy selects it, no generator reads it, no token is in
+       flight and the path is out of reset (``pulse_write_idle_bank0``,
+       ``pulse_write_idle_bank1``, ``pulse_write_no_flight``)
+     - pulse, 8, 2 s
+     - ``bank_write_idle``
+   * - the LUT port takes a bus or builder write only from the owner, to
+       a bank that neither ``act_bank`` nor the actuator selects, with no
+       token or flip in flight and out of path reset (``lut_take_*``)
+     - lut, 12, 5 s
+     - ``busy_write_refused``, ``builder_write_refused``
+   * - a LUT write never reaches the bank the actuator reads, provided the
+       path is not reset while the port writes (``lut_write_not_read``)
+     - lut
+     - ``no_write_to_active_bank``
+
+The cover tasks reach, within 16 and 14 cycles, a tag and a symbol
+landing, a lead and a jump rejection, an engine flip landing while a
+software token is in flight, a stale engine flip refused, a landing on
+the forced sample, an owner release with a pending engine flip, bus and
+builder writes of a whole LUT word, a pulse write and a refused pulse
+write. The whole run takes about 7 s with three jobs.
+
+The task ``lut_write`` checks the same rules at the cycle of every LUT
+datapath write and is listed as an expected failure. The port checks a
+write only when it takes it and then writes for up to seven cycles. In
+the counterexample a bus write to the idle bank is taken together with a
+sample-mode flip request, the flip lands on the next sample and the path
+is reset in the cycle after it, so the actuator's bank select follows
+``act_bank`` to the bank that the port goes on writing for five cycles.
+Without the reset the same write lands in the new active bank while the
+flip is in flight. An ownership change or a path reset after the port
+has taken a write does not stop it either. The bound checker assertions
+in the third column run in every simulation.
+
 Mutants
 -------
 
@@ -269,25 +415,30 @@ with its reason as a known issue.
      - mutants
    * - killed by a check
      - M01, M03 to M10, M12, M13, M15, M17 to M20, M23 to M32, M34 to
-       M40, M42, M44, M45
+       M42, M44, M45
    * - survived, proved equivalent
      - M02, M11, M22, M33, M43, M46
    * - waived
      - M21 (the fault makes a constant loop endless, so the simulator runs
-       out of memory at time zero and Yosys rejects the loop)
+       out of memory at time zero and Yosys rejects the loop), M16 (a
+       second driver on a driven net, which no simulation can see)
    * - surviving, listed as known issues
-     - M16, M41
+     - none
    * - removed because its line is gone
      - M14 (the LUT port's ready line gained the builder requester)
 
 M07 fails at cycle 18 on the ingress sideband compare, and M24 ends in
 the output bench's cycle watchdog after 801,001 cycles with no pair
 taken, so neither depends on a wall-clock limit. M16 drives a second
-value onto the leaf of LUT 0 in lane 1. ``make lint`` and ``make elab``
-reject the mutated copy, but the mutant run does not run them, and in
-Verilator the original driver wins, so no simulation sees the fault.
-M41 is believed equivalent at ``hdfe_align``, but neither proof method
-below ends within its limit.
+value onto the leaf of LUT 0 in lane 1. In Verilator the original driver
+wins, so no simulation sees the fault, and it is waived because ``make
+lint`` and ``make elab`` reject the mutated copy on every commit. M41
+sets the alignment window's next-word flag on a reset or abort. Inside
+``hdfe_align`` every use of a window starts with a load, so no test of
+the unit sees it, and ``test_unit_align_window.py`` kills it at the
+window's own ports (ready without a load after a reset). That test is the
+unit test of ``hdfe_align_window.v`` in the mutant run and also kills
+M35, M36, M40 and M44.
 
 Rows M01 to M30 were drawn over the transmit path, the register file,
 the window and the observation units, and rows M31 to M46 later, by the
@@ -309,11 +460,18 @@ every matched partition with SAT. Otherwise a miter drives both copies
 with the same inputs, holds reset in the first cycle and compares every
 output from then on, and is proved with abc pdr or k-induction. Registers
 of the two copies with identical inputs are merged, so both start from
-the same power-up state. Rows M02 and M33 are proved by induction over
-one clock with an invariant (``<id>.inv``). Registers not named free
-share one value in both copies and must have equal next states, and the
-invariant must hold one reset clock after any shared power-up state and
-be kept, with equal outputs, by every clock.
+the same power-up state.
+
+Rows M02 and M33 differ in registers that do not reach the outputs while
+an invariant holds, written as assertions in ``<id>.vh``. For them every
+register of both copies is turned into a current-state input and a
+next-state output, and the miter holds the registers. A register that
+the file does not name free is one register for both copies, and its two
+next states are asserted equal in every cycle, so the unchanged logic of
+the copies merges. A free register is one register in each copy, and
+both start from one power-up value. The invariant and equal outputs are
+asserted from the cycle after the reset cycle, and SymbiYosys proves the
+miter by k-induction at depth 2.
 
 PA and observation models
 -------------------------

@@ -29,7 +29,17 @@ module hdfe_commit_rules_check (
     input logic                    sw_flip_busy,
     input logic [            31:0] epoch,
     input logic [            31:0] commit_status,
-    input logic                    ev_reject
+    input logic                    ev_reject,
+    input logic [`HDFE_TIME_W-1:0] time_expected_reg,
+    input logic                    path_live_reg,
+    input logic                    force_pending_reg,
+    input logic                    force_flight_reg,
+    input logic                    tag_new_reg,
+    input logic [`HDFE_TIME_W-1:0] tag_reg,
+    input logic                    sw_flip_reg,
+    input logic                    sw_flight_flip_reg,
+    input logic [            31:0] eng_epoch_reg,
+    input logic                    eng_bank_reg
 );
 
   localparam int TIME_W = `HDFE_TIME_W;
@@ -52,6 +62,7 @@ module hdfe_commit_rules_check (
 
   // marked samples in the path, oldest first
   logic [QUEUE-1:0] q_forced;
+  logic [QUEUE-1:0] q_flip;
   logic [QUEUE-1:0] q_sw;
   logic [QUEUE-1:0] q_eng;
   logic [      1:0] q_count;
@@ -73,6 +84,7 @@ module hdfe_commit_rules_check (
     if (!rst_n || !path_rst_n) begin
       q_count     <= 2'd0;
       q_forced    <= '0;
+      q_flip      <= '0;
       q_sw        <= '0;
       q_eng       <= '0;
       forced_wait <= 1'b1;
@@ -80,21 +92,23 @@ module hdfe_commit_rules_check (
       if (accept) forced_wait <= 1'b0;
       if (pop) begin
         q_forced <= q_forced >> 1;
+        q_flip   <= q_flip >> 1;
         q_sw     <= q_sw >> 1;
         q_eng    <= q_eng >> 1;
       end
-      if (mark_now && base < QUEUE) begin
+      if (mark_now && int'(base) < QUEUE) begin
         q_forced[base] <= forced_now;
+        q_flip[base]   <= land_flip;
         q_sw[base]     <= land_tok;
         q_eng[base]    <= eng_flip_done;
       end
-      q_count <= (mark_now && base < QUEUE) ? base + 2'd1 : base;
+      q_count <= (mark_now && int'(base) < QUEUE) ? base + 2'd1 : base;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) overflow <= 1'b0;
-    else if (mark_now && q_count == QUEUE && !pop) overflow <= 1'b1;
+    else if (mark_now && int'(q_count) == QUEUE && !pop) overflow <= 1'b1;
   end
 
   logic forced_flight;
@@ -120,6 +134,7 @@ module hdfe_commit_rules_check (
   logic [    TIME_W-1:0] past_time;
   logic                    past_path_rst_n;
   logic                    past_take;
+  logic                    past_take_tag;
   logic                    time_step;
   logic                    tag_due;
   logic                    path_fall;
@@ -137,6 +152,7 @@ module hdfe_commit_rules_check (
     past_time <= time_count;
     past_path_rst_n <= rst_n ? path_rst_n : 1'b0;
     past_take <= sw_take;
+    past_take_tag <= sw_take && (req_mode == `HDFE_MODE_TAG);
     if (sw_take) begin
       rec_flip <= req_flip;
       rec_tag  <= req_tag;
@@ -253,6 +269,42 @@ module hdfe_commit_rules_check (
   assert property (@(posedge clk) disable iff (!rst_n)
       eng_owner && !adapt_en_req && !eng_flight && eng_pending |-> eng_flip_refused);
 
+  // register lemmas that close the formal induction
+  lemma_time :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> time_expected_reg == past_time + 1'b1);
+
+  lemma_live :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> path_live_reg == past_path_rst_n);
+
+  lemma_force_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> force_pending_reg == forced_wait);
+
+  lemma_force_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> force_flight_reg == forced_flight);
+
+  lemma_tag_new :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> tag_new_reg == past_take_tag);
+
+  lemma_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) started && tag_armed |-> tag_reg == rec_tag);
+
+  lemma_flip :
+  assert property (@(posedge clk) disable iff (!rst_n) started && pending |-> sw_flip_reg == rec_flip);
+
+  lemma_flight_flip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && flight |-> sw_flight_flip_reg == |(q_valid & q_sw & q_flip));
+
+  lemma_eng_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && eng_pending |-> eng_epoch_reg == rec_epoch && eng_bank_reg == rec_bank);
+
+  lemma_pending_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) started && pending |-> !rec_landed);
+
+  lemma_armed_steady :
+  assert property (@(posedge clk) disable iff (!rst_n) started && tag_armed |-> !rec_jumped);
+
 endmodule
 
 bind hdfe_commit_engine hdfe_commit_rules_check u_commit_rules_check (
@@ -284,5 +336,15 @@ bind hdfe_commit_engine hdfe_commit_rules_check u_commit_rules_check (
     .sw_flip_busy    (sw_flip_busy),
     .epoch           (epoch),
     .commit_status   (commit_status),
-    .ev_reject       (ev_reject)
+    .ev_reject       (ev_reject),
+    .time_expected_reg (time_expected_reg),
+    .path_live_reg     (path_live_reg),
+    .force_pending_reg (force_pending_reg),
+    .force_flight_reg  (force_flight_reg),
+    .tag_new_reg       (tag_new_reg),
+    .tag_reg           (tag_reg),
+    .sw_flip_reg       (sw_flip_reg),
+    .sw_flight_flip_reg(sw_flight_flip_reg),
+    .eng_epoch_reg     (eng_epoch_reg),
+    .eng_bank_reg      (eng_bank_reg)
 );

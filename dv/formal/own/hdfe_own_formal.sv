@@ -199,6 +199,8 @@ module hdfe_own_formal #(
 
 
   // entry ages, shifted with the queue
+  // The CFR stages alone hold hundreds of samples, so 15 cycles from the
+  // ingress to the actuator is well short of the real path.
   localparam [3:0] ACT_DELAY = 4'd15;
   reg [3:0] age[0:QUEUE-1];
   integer slot;
@@ -216,10 +218,6 @@ module hdfe_own_formal #(
   wire cfr_pass = cfr_go & path_rst_n & (cfr_passed < q_count);
   wire act_flip = (q_flip[act_passed] | q_forced[act_passed]);
   wire cfr_tok = (q_tok[cfr_passed] | q_forced[cfr_passed]);
-
-  wire [1:0] flip_entries = {1'b0, (q_flip[0] | q_forced[0]) & (q_count > 2'd0)} +
-                            {1'b0, (q_flip[1] | q_forced[1]) & (q_count > 2'd1)} +
-                            {1'b0, (q_flip[2] | q_forced[2]) & (q_count > 2'd2)};
 
   reg work_bank;
   reg pulse_act;
