@@ -63,6 +63,10 @@ the unit against a calculation written from its document.
        sample, gains, phases and noise against the injected delay and gain,
        aborts in every phase, failure cases, and every result bit for bit
        against ``dv/model/hdfe_model_align.py``
+   * - alignment window
+     - ``dv/tests/test_unit_align_window.py``: taps after a load and after
+       advances of one and two samples across word edges, and neither a
+       read nor ready after a reset or an abort until the next load
    * - accumulator and matrix memory
      - ``dv/tests/test_unit_accum.py``: random, OFDM through the PA model,
        weak, hot and tiny captures (block exponents from -4 up), a clamped
