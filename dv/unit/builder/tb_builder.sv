@@ -496,7 +496,10 @@ module tb_builder;
     bus_writes_ok = 0;
     bus_answers = 0;
     bus_sent = 0;
+    // the ports' state is random until the first reset edge, so the mirrors
+    // are loaded one edge later
     dump_mirror <= 1'b0;
+    @(posedge clk);
     load_mirror <= 1'b1;
     @(posedge clk);
     load_mirror <= 1'b0;
