@@ -29,6 +29,7 @@ module hdfe_apb_regs #(
     output wire [                                    NUM_ANT-1:0] req_cancel,
     input  wire [                                    NUM_ANT-1:0] sw_busy,
     input  wire [                                    NUM_ANT-1:0] eng_owner,
+    input  wire [                                    NUM_ANT-1:0] lut_busy,
     input  wire [                                    NUM_ANT-1:0] land_copy,
     input  wire [                   NUM_ANT*`HDFE_APB_DATA_W-1:0] commit_status,
     input  wire [                                 NUM_ANT*32-1:0] epoch,
@@ -206,7 +207,7 @@ module hdfe_apb_regs #(
         wire [`HDFE_MODE_W-1:0] ctrl_mode = wr_data[`HDFE_CC_MODE_LSB+:`HDFE_MODE_W];
         wire ctrl_flip = wr_data[`HDFE_CC_FLIP_BIT];
         wire ctrl_bad = ctrl_request & (ctrl_cancel | (&ctrl_mode) | busy);
-        wire ctrl_flip_bad = ctrl_request & ctrl_flip & eng_owner[a];
+        wire ctrl_flip_bad = ctrl_request & ctrl_flip & (eng_owner[a] | lut_busy[a]);
         wire tag_write = ant_write & ((ant_off == `HDFE_ANT_TAG_LO) | (ant_off == `HDFE_ANT_TAG_HI));
         wire shadow_write = ant_write & in_shadow;
 

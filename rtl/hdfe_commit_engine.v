@@ -23,6 +23,7 @@ module hdfe_commit_engine (
     output wire                        land_flip,
     input  wire                        exit_tok,
     input  wire                        exit_flip,
+    input  wire                        lut_busy,
     output wire                        land_copy,
     output wire                        act_bank,
     output wire                        eng_owner,
@@ -85,7 +86,8 @@ module hdfe_commit_engine (
   wire path_fall = path_live_reg & ~path_rst_n;
   wire sw_busy_int = sw_pending_reg | sw_flight_reg;
   wire sw_flip_busy_int = (sw_pending_reg & sw_flip_reg) | (sw_flight_reg & sw_flight_flip_reg);
-  wire sw_take = req_valid & ~sw_busy_int & (req_mode != MODE_BAD) & ~(req_flip & owner_reg);
+  wire sw_take = req_valid & ~sw_busy_int & (req_mode != MODE_BAD) &
+      ~(req_flip & (owner_reg | lut_busy));
   wire [`HDFE_TIME_W-1:0] compare_tag = sw_take ? req_tag : tag_reg;
 
   // 64-bit time minus tag, low half this cycle and high half the next
@@ -123,10 +125,13 @@ module hdfe_commit_engine (
   wire sw_drop = req_cancel & sw_pending_reg & ~sw_land & ~reject;
 
   // engine flips
+  // The LUT port checks a write against the banks only up to its mirror
+  // write, so a software flip request is refused and an engine flip does not
+  // land while the port holds a write.
   wire release_owner = owner_reg & ~adapt_en_req & ~eng_flight_reg;
   wire eng_match = (eng_epoch_reg == epoch_reg) & (eng_bank_reg == act_bank_reg);
   wire eng_try = accept & path_rst_n & eng_pending_reg & ~release_owner;
-  wire eng_land = eng_try & eng_match & ~sw_land & ~hold_landing;
+  wire eng_land = eng_try & eng_match & ~sw_land & ~hold_landing & ~lut_busy;
   wire eng_take = eng_flip_req & owner_reg & ~release_owner & ~eng_pending_reg & ~eng_flight_reg;
   wire                    eng_refuse = (eng_try & ~eng_land) |
                                        (eng_pending_reg & (release_owner | path_fall)) |

@@ -11,6 +11,7 @@ module hdfe_dpd_actuator #(
     input  wire                                   act_bank,
     input  wire                                   eng_owner,
     input  wire                                   tok_busy,
+    input  wire                                   sw_flip_busy,
     input  wire [2*NUM_LUT*`HDFE_LUT_INDEX_W-1:0] s_entry,
     input  wire [ 2*NUM_LUT*`HDFE_LUT_FRAC_W-1:0] s_frac,
     input  wire [     2*NUM_LUT*`HDFE_CPLX_W-1:0] s_sig,
@@ -39,7 +40,8 @@ module hdfe_dpd_actuator #(
     output wire                                   s_bld_rsp_valid,
     output wire [           `HDFE_AXI_DATA_W-1:0] s_bld_rsp_rdata,
     output wire                                   s_bld_rsp_err,
-    output wire                                   bld_work_bank
+    output wire                                   bld_work_bank,
+    output wire                                   lut_busy
 );
 
   localparam integer LANES = 2;
@@ -84,6 +86,7 @@ module hdfe_dpd_actuator #(
       .path_rst_n     (rst_n),
       .eng_owner      (eng_owner),
       .tok_busy       (tok_busy),
+      .sw_flip_busy   (sw_flip_busy),
       .act_bank       (act_bank),
       .work_bank      (bank_reg),
       .s_lut_req_valid(s_lut_req_valid),
@@ -104,6 +107,7 @@ module hdfe_dpd_actuator #(
       .s_bld_rsp_rdata(s_bld_rsp_rdata),
       .s_bld_rsp_err  (s_bld_rsp_err),
       .bld_work_bank  (bld_work_bank),
+      .write_busy     (lut_busy),
       .dp_wr_en       (dp_wr_en),
       .dp_wr_addr     (dp_wr_addr),
       .dp_wr_data     (dp_wr_data)

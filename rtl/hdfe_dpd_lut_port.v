@@ -8,6 +8,7 @@ module hdfe_dpd_lut_port #(
     input  wire                        path_rst_n,
     input  wire                        eng_owner,
     input  wire                        tok_busy,
+    input  wire                        sw_flip_busy,
     input  wire                        act_bank,
     input  wire                        work_bank,
     input  wire                        s_lut_req_valid,
@@ -28,6 +29,7 @@ module hdfe_dpd_lut_port #(
     output wire [`HDFE_AXI_DATA_W-1:0] s_bld_rsp_rdata,
     output wire                        s_bld_rsp_err,
     output wire                        bld_work_bank,
+    output wire                        write_busy,
     output wire [         NUM_LUT-1:0] dp_wr_en,
     output wire [                 6:0] dp_wr_addr,
     output wire [                63:0] dp_wr_data
@@ -66,7 +68,8 @@ module hdfe_dpd_lut_port #(
   wire req_accept = (s_lut_req_valid || s_bld_req_valid) && (state_reg == ST_IDLE);
   wire lut_valid = ({1'b0, req_lut} < LUT_COUNT);
   wire read_refused = !path_rst_n || !lut_valid;
-  wire bank_busy = tok_busy || (req_bank == act_bank) || (req_bank == work_bank);
+  wire flip_busy = tok_busy || sw_flip_busy;
+  wire bank_busy = flip_busy || (req_bank == act_bank) || (req_bank == work_bank);
   wire write_refused = read_refused || bank_busy || (take_bld ? !eng_owner : eng_owner);
   wire refused = req_write ? write_refused : read_refused;
 
@@ -77,6 +80,14 @@ module hdfe_dpd_lut_port #(
 
   wire half = addr_reg[0];
   wire [3:0] quad = addr_reg[3:0];
+
+  // A flip requested in the cycle a write is taken is pending only from the
+  // next cycle, so the write is checked again there, before the mirror write.
+  reg write_busy_reg;
+  reg rsp_bld_reg;
+  wire held_bank = addr_reg[8];
+  wire held_refused = !path_rst_n || flip_busy || (held_bank == act_bank) || (held_bank == work_bank) ||
+      (rsp_bld_reg ? !eng_owner : eng_owner);
 
   always @(posedge clk) begin
     if (req_accept) begin
@@ -204,7 +215,13 @@ module hdfe_dpd_lut_port #(
           end
         end
       end
-      ST_OWN:   state_next = ST_MERGE;
+      ST_OWN: begin
+        if (held_refused) begin
+          state_next = ST_REFUSE;
+        end else begin
+          state_next = ST_MERGE;
+        end
+      end
       ST_MERGE: state_next = ST_WRITE;
       ST_WRITE: begin
         if (count_reg == LAST_WORD) begin
@@ -217,19 +234,20 @@ module hdfe_dpd_lut_port #(
 
   reg                        rsp_valid_reg;
   reg                        rsp_err_reg;
-  reg                        rsp_bld_reg;
   reg [`HDFE_AXI_DATA_W-1:0] rsp_rdata_reg;
 
   always @(posedge clk) begin
     if (!hw_rst_n) begin
-      state_reg     <= ST_IDLE;
-      count_reg     <= 3'd0;
-      rsp_valid_reg <= 1'b0;
-      rsp_err_reg   <= 1'b0;
-      rsp_bld_reg   <= 1'b0;
-      bld_turn_reg  <= 1'b0;
+      state_reg      <= ST_IDLE;
+      count_reg      <= 3'd0;
+      rsp_valid_reg  <= 1'b0;
+      rsp_err_reg    <= 1'b0;
+      rsp_bld_reg    <= 1'b0;
+      bld_turn_reg   <= 1'b0;
+      write_busy_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
+      write_busy_reg <= (state_next == ST_OWN) || (state_next == ST_MERGE) || (state_next == ST_WRITE);
       if (req_accept) begin
         rsp_bld_reg  <= take_bld;
         bld_turn_reg <= !take_bld;
@@ -258,5 +276,6 @@ module hdfe_dpd_lut_port #(
   assign s_bld_rsp_err   = rsp_err_reg;
   assign s_bld_rsp_rdata = rsp_rdata_reg;
   assign bld_work_bank   = work_bank;
+  assign write_busy      = write_busy_reg;
 
 endmodule

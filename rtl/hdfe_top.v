@@ -130,6 +130,7 @@ module hdfe_top #(
   wire [              NUM_ANT-1:0] exit_tok;
   wire [              NUM_ANT-1:0] exit_flip;
   wire [              NUM_ANT-1:0] tok_busy;
+  wire [              NUM_ANT-1:0] lut_busy;
 
   // engine flip slot
   wire [              NUM_ANT-1:0] eng_flip_req;
@@ -256,6 +257,7 @@ module hdfe_top #(
       .req_cancel       (req_cancel),
       .sw_busy          (sw_busy),
       .eng_owner        (eng_owner),
+      .lut_busy         (lut_busy),
       .land_copy        (land_copy),
       .commit_status    (commit_status),
       .epoch            (epoch),
@@ -382,6 +384,7 @@ module hdfe_top #(
           .exit_tok        (exit_tok[ant]),
           .exit_flip       (exit_flip[ant]),
           .land_copy       (land_copy[ant]),
+          .lut_busy        (lut_busy[ant]),
           .act_bank        (act_bank[ant]),
           .eng_owner       (eng_owner[ant]),
           .sw_busy         (sw_busy[ant]),
@@ -417,6 +420,8 @@ module hdfe_top #(
           .exit_tok         (exit_tok[ant]),
           .exit_flip        (exit_flip[ant]),
           .tok_busy         (tok_busy[ant]),
+          .sw_flip_busy     (sw_flip_busy[ant]),
+          .lut_busy         (lut_busy[ant]),
           .s_pulse_req_valid(tgt_req_valid[PULSE]),
           .s_pulse_req_ready(tgt_req_ready[PULSE]),
           .s_pulse_req_write(tgt_req_write[PULSE]),
@@ -615,10 +620,9 @@ module hdfe_top #(
       .s_mat_rsp_err   (tgt_rsp_err[TGT_MAT])
   );
 
-  // outputs with no consumer yet, and upper target address bits that the
-  // pulse and LUT ports do not decode
+  // upper target address bits that the pulse and LUT ports do not decode
   wire unused_ok;
 
-  assign unused_ok = &{1'b0, sw_flip_busy, tgt_req_addr};
+  assign unused_ok = &{1'b0, tgt_req_addr};
 
 endmodule

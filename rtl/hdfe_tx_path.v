@@ -24,6 +24,8 @@ module hdfe_tx_path #(
     output wire                        exit_tok,
     output wire                        exit_flip,
     output wire                        tok_busy,
+    input  wire                        sw_flip_busy,
+    output wire                        lut_busy,
     input  wire                        s_pulse_req_valid,
     output wire                        s_pulse_req_ready,
     input  wire                        s_pulse_req_write,
@@ -290,6 +292,7 @@ module hdfe_tx_path #(
       .act_bank       (act_bank),
       .eng_owner      (eng_owner),
       .tok_busy       (tok_busy),
+      .sw_flip_busy   (sw_flip_busy),
       .s_entry        (basis_entry),
       .s_frac         (basis_frac),
       .s_sig          (basis_sig),
@@ -318,7 +321,8 @@ module hdfe_tx_path #(
       .s_bld_rsp_valid(s_bld_rsp_valid),
       .s_bld_rsp_rdata(s_bld_rsp_rdata),
       .s_bld_rsp_err  (s_bld_rsp_err),
-      .bld_work_bank  (bld_work_bank)
+      .bld_work_bank  (bld_work_bank),
+      .lut_busy       (lut_busy)
   );
 
   assign cap_valid = adv[6];

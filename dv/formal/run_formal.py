@@ -20,9 +20,8 @@ PROOFS = [
     ("commit/commit.sby", "cover", "PASS"),
     ("own/own.sby", "pulse", "PASS"),
     ("own/own.sby", "lut", "PASS"),
+    ("own/own.sby", "lut_write", "PASS"),
     ("own/own.sby", "cover", "PASS"),
-    # the LUT port checks a write when it takes it, not when it writes
-    ("own/own.sby", "lut_write", "FAIL"),
 ]
 
 

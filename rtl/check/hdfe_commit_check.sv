@@ -17,6 +17,7 @@ module hdfe_commit_check (
     input logic        eng_owner,
     input logic        sw_busy,
     input logic        sw_flip_busy,
+    input logic        lut_busy,
     input logic [31:0] epoch,
     input logic        ev_reject,
     input logic        eng_flip_done,
@@ -148,6 +149,13 @@ module hdfe_commit_check (
   owner_excludes_sw_flip :
   assert property (@(posedge clk) disable iff (!rst_n) eng_owner |-> !sw_flip_busy);
 
+  // flips wait while the lut port writes
+  no_sw_flip_request_while_lut_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && req_flip |-> !lut_busy);
+
+  no_engine_flip_while_lut_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_flip_done |-> !lut_busy);
+
   engine_flip_needs_owner :
   assert property (@(posedge clk) disable iff (!rst_n) eng_flip_done |-> eng_owner && !land_tok);
 
@@ -183,6 +191,7 @@ bind hdfe_commit_engine hdfe_commit_check u_commit_check (
     .eng_owner(eng_owner),
     .sw_busy(sw_busy),
     .sw_flip_busy(sw_flip_busy),
+    .lut_busy(lut_busy),
     .epoch(epoch),
     .ev_reject(ev_reject),
     .eng_flip_done(eng_flip_done),

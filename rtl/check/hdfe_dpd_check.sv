@@ -10,6 +10,8 @@ module hdfe_dpd_check #(
     input logic                   act_bank,
     input logic                   eng_owner,
     input logic                   tok_busy,
+    input logic                   sw_flip_busy,
+    input logic                   lut_busy,
     input logic                   s_flip,
     input logic                   bank_reg,
     input logic [2*NUM_LUT*7-1:0] lane_rd_addr,
@@ -32,11 +34,18 @@ module hdfe_dpd_check #(
   logic write_accept;
   logic write_busy;
   logic refuse_pending;
+  logic write_taken;
+  logic taken_reg;
+  logic held_bank;
+  logic held_busy;
 
   assign flip_pair = adv && s_flip;
   assign write_accept = s_lut_req_valid && s_lut_req_ready && s_lut_req_write;
-  assign write_busy = eng_owner || tok_busy || !rst_n || (req_bank == act_bank) ||
+  assign write_busy = eng_owner || tok_busy || sw_flip_busy || !rst_n || (req_bank == act_bank) ||
       (req_bank == bank_reg);
+  assign write_taken = write_accept && !write_busy && (int'(req_lut) < NUM_LUT);
+  assign held_busy = eng_owner || tok_busy || sw_flip_busy || !rst_n || (held_bank == act_bank) ||
+      (held_bank == bank_reg);
 
   always_comb begin
     for (int slot = 0; slot < 2 * NUM_LUT; slot++) begin
@@ -50,6 +59,7 @@ module hdfe_dpd_check #(
   logic flip_prev;
 
   always_ff @(posedge clk) begin
+    if (write_accept) held_bank <= req_bank;
     bank_prev <= bank_reg;
     rst_prev  <= rst_n;
     flip_prev <= flip_pair;
@@ -79,6 +89,16 @@ module hdfe_dpd_check #(
       (|dp_wr_en) |-> (dp_wr_addr[ADDR_W-1] != bank_reg))
   else $error("datapath write to the bank being read");
 
+  no_write_to_live_bank :
+  assert property (@(posedge clk) disable iff (!hw_rst_n)
+      (|dp_wr_en) |-> (dp_wr_addr[ADDR_W-1] != act_bank))
+  else $error("datapath write to the active bank");
+
+  no_flip_while_writing :
+  assert property (@(posedge clk) disable iff (!hw_rst_n)
+      (lut_busy && $past(lut_busy)) |-> (act_bank == $past(act_bank)))
+  else $error("flip landed while the port wrote");
+
   one_lut_per_write :
   assert property (@(posedge clk) disable iff (!hw_rst_n) $onehot0(dp_wr_en))
   else $error("datapath write to more than one lut");
@@ -86,8 +106,16 @@ module hdfe_dpd_check #(
   // refused writes
   always_ff @(posedge clk) begin
     if (!hw_rst_n) begin
+      taken_reg <= 1'b0;
+    end else begin
+      taken_reg <= write_taken;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!hw_rst_n) begin
       refuse_pending <= 1'b0;
-    end else if (write_accept && write_busy) begin
+    end else if ((write_accept && write_busy) || (taken_reg && held_busy)) begin
       refuse_pending <= 1'b1;
     end else if (s_lut_rsp_valid) begin
       refuse_pending <= 1'b0;
@@ -104,10 +132,15 @@ module hdfe_dpd_check #(
       refuse_pending |-> (!(|dp_wr_en) && !mirror_we))
   else $error("refused bus write reached a ram");
 
+  // the port checks a write again in the cycle after it takes it
+  late_busy_write_refused :
+  assert property (@(posedge clk) disable iff (!hw_rst_n)
+      (taken_reg && held_busy) |-> ##2 (s_lut_rsp_valid && s_lut_rsp_err))
+  else $error("bus write that became busy was not refused");
+
   accepted_write_answered :
   assert property (@(posedge clk) disable iff (!hw_rst_n)
-      (write_accept && !write_busy && (int'(req_lut) < NUM_LUT)) |-> ##8
-      (s_lut_rsp_valid && !s_lut_rsp_err))
+      (taken_reg && !held_busy) |-> ##7 (s_lut_rsp_valid && !s_lut_rsp_err))
   else $error("bus write was not answered in time");
 
 endmodule
@@ -122,6 +155,8 @@ bind hdfe_dpd_actuator hdfe_dpd_check #(
     .act_bank       (act_bank),
     .eng_owner      (eng_owner),
     .tok_busy       (tok_busy),
+    .sw_flip_busy   (sw_flip_busy),
+    .lut_busy       (lut_busy),
     .s_flip         (s_sb[`HDFE_SB_FLIP]),
     .bank_reg       (bank_reg),
     .lane_rd_addr   (lane_rd_addr),

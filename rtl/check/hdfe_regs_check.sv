@@ -17,6 +17,7 @@ module hdfe_regs_check #(
     input logic [            NUM_ANT-1:0] req_cancel,
     input logic [            NUM_ANT-1:0] sw_busy,
     input logic [            NUM_ANT-1:0] eng_owner,
+    input logic [            NUM_ANT-1:0] lut_busy,
     input logic [            NUM_ANT-1:0] land_copy,
     input logic [NUM_ANT*`HDFE_GRP_W-1:0] act_grp,
     input logic [            NUM_ANT-1:0] ev_reject,
@@ -61,7 +62,7 @@ module hdfe_regs_check #(
       request_accepted_only_when_legal :
       assert property (@(posedge clk) disable iff (!rst_n)
           req_valid[a] |-> !sw_busy[a] && req_mode[2*a+:2] != 2'd3 &&
-                           !(req_flip[a] && eng_owner[a]));
+                           !(req_flip[a] && (eng_owner[a] || lut_busy[a])));
 
       active_changes_on_landing_only :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -105,6 +106,7 @@ bind hdfe_apb_regs hdfe_regs_check #(
     .req_cancel(req_cancel),
     .sw_busy(sw_busy),
     .eng_owner(eng_owner),
+    .lut_busy(lut_busy),
     .land_copy(land_copy),
     .act_grp(act_grp),
     .ev_reject(ev_reject),

@@ -16,7 +16,8 @@ module hdfe_commit_formal (
     input wire                    eng_flip_bank,
     input wire                    accept,
     input wire                    sos,
-    input wire                    exit_go
+    input wire                    exit_go,
+    input wire                    lut_busy
 );
 
   localparam integer TIME_W = `HDFE_TIME_W;
@@ -70,6 +71,7 @@ module hdfe_commit_formal (
       .land_flip       (land_flip),
       .exit_tok        (exit_tok),
       .exit_flip       (exit_flip),
+      .lut_busy        (lut_busy),
       .land_copy       (land_copy),
       .act_bank        (act_bank),
       .eng_owner       (eng_owner),
@@ -94,6 +96,7 @@ module hdfe_commit_formal (
       assume (req_mode != 2'd3);
       assume (!req_cancel);
       assume (!(req_flip && eng_owner));
+      assume (!(req_flip && lut_busy));
     end
   end
 
@@ -301,6 +304,7 @@ module hdfe_commit_formal (
       eng_stale_refused: assert (!(eng_pending && accept && eng_stale) || (eng_flip_refused && !eng_flip_done));
       eng_answered: assert (!(eng_pending && accept) || eng_flip_done || eng_flip_refused);
       eng_needs_owner: assert (!(eng_pending || eng_flight) || eng_owner);
+      eng_waits_for_lut: assert (!eng_flip_done || !lut_busy);
 
       // ownership
       owner_grab_rule: assert (!(!past_owner && eng_owner) || (past_adapt_en && past_eng_idle && !past_sw_flip_busy && !past_flip_req));

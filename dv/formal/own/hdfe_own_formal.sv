@@ -66,6 +66,7 @@ module hdfe_own_formal #(
   wire        ev_reject;
   wire        ev_landed;
   wire        ev_flipref;
+  wire        lut_busy;
   reg         exit_tok;
   reg         exit_flip;
 
@@ -92,6 +93,7 @@ module hdfe_own_formal #(
       .land_flip       (land_flip),
       .exit_tok        (exit_tok),
       .exit_flip       (exit_flip),
+      .lut_busy        (lut_busy),
       .land_copy       (land_copy),
       .act_bank        (act_bank),
       .eng_owner       (eng_owner),
@@ -274,6 +276,7 @@ module hdfe_own_formal #(
       .path_rst_n     (path_rst_n),
       .eng_owner      (eng_owner),
       .tok_busy       (tok_busy),
+      .sw_flip_busy   (sw_flip_busy),
       .act_bank       (act_bank),
       .work_bank      (work_bank),
       .s_lut_req_valid(s_lut_req_valid),
@@ -294,6 +297,7 @@ module hdfe_own_formal #(
       .s_bld_rsp_rdata(s_bld_rsp_rdata),
       .s_bld_rsp_err  (s_bld_rsp_err),
       .bld_work_bank  (bld_work_bank),
+      .write_busy     (lut_busy),
       .dp_wr_en       (dp_wr_en),
       .dp_wr_addr     (dp_wr_addr),
       .dp_wr_data     (dp_wr_data)
@@ -350,27 +354,26 @@ module hdfe_own_formal #(
   wire lut_take_bank = u_lut.req_bank;
   wire lut_take_builder = u_lut.take_bld;
 
-  // The port decides a write when it takes it and writes for up to seven
-  // cycles after that, so the checks at the write itself are a separate task.
-  // A path reset makes the actuator follow act_bank at once, which the port
-  // does not see, so that case is left to the write task.
-`ifdef OWN_LUT
-  always @* if (u_lut.state_reg != 3'd0) assume (path_rst_n);
-`endif
+  // second check and the writes after it
+  wire lut_go = (u_lut.state_reg == 3'd3) && (u_lut.state_next == 3'd4);
+  wire lut_held_bank = u_lut.addr_reg[8];
+  wire lut_writing = (u_lut.state_reg == 3'd4) || (u_lut.state_reg == 3'd5);
 
   always @* begin
     if (rst_n) begin
 `ifdef OWN_LUT_WRITE
       lut_write_not_read: assert (!lut_write || lut_bank != work_bank);
       lut_write_idle_bank: assert (!lut_write || (lut_bank != act_bank && lut_bank != work_bank));
-      lut_write_no_flight: assert (!lut_write || !tok_busy);
-      lut_write_owner: assert (!lut_write || (lut_by_builder == eng_owner));
-      lut_write_live: assert (!lut_write || path_rst_n);
+      lut_write_no_flip: assert (!lut_writing || !land_flip);
 `elsif OWN_LUT
       lut_take_idle_bank: assert (!lut_take || (lut_take_bank != act_bank && lut_take_bank != work_bank));
-      lut_take_no_flight: assert (!lut_take || !tok_busy);
+      lut_take_no_flight: assert (!lut_take || (!tok_busy && !sw_flip_busy));
       lut_take_owner: assert (!lut_take || (lut_take_builder == eng_owner));
       lut_take_live: assert (!lut_take || path_rst_n);
+      lut_held_idle_bank: assert (!lut_go || (lut_held_bank != act_bank && lut_held_bank != work_bank));
+      lut_held_no_flight: assert (!lut_go || (!tok_busy && !sw_flip_busy));
+      lut_held_owner: assert (!lut_go || (lut_by_builder == eng_owner));
+      lut_held_live: assert (!lut_go || path_rst_n);
       lut_write_not_read: assert (!lut_write || lut_bank != work_bank);
 `else
       pulse_write_idle_bank0: assert (!u_pulse.ram_we[0] || (pulse_act != 1'b0 && pulse_work != 1'b0 && !reading[0]));
@@ -385,7 +388,9 @@ module hdfe_own_formal #(
     if (rst_n) begin
       cover_bus_write: cover (lut_write && !lut_by_builder && u_lut.count_reg == 3'd4);
       cover_builder_write: cover (lut_write && lut_by_builder && u_lut.count_reg == 3'd4);
-      cover_write_in_flight: cover (lut_write && tok_busy && lut_bank == act_bank);
+      cover_write_held_refused: cover (u_lut.state_reg == 3'd3 && u_lut.state_next == 3'd1 && !lut_by_builder && sw_flip_busy);
+      cover_flip_request_refused: cover (req_valid && req_flip && !eng_owner && !sw_busy && lut_busy);
+      cover_write_through_reset: cover (lut_write && !path_rst_n && u_lut.count_reg == 3'd4);
       cover_pulse_write: cover (|u_pulse.ram_we);
       cover_pulse_refused: cover (s_pulse_rsp_valid && s_pulse_rsp_err && u_pulse.op_write_reg && !u_pulse.op_err_reg);
     end

@@ -91,6 +91,7 @@ module tb_adapt_iter;
           .land_flip       (land_flip[g]),
           .exit_tok        (tok_pipe[FLIGHT-1][g]),
           .exit_flip       (flip_pipe[FLIGHT-1][g]),
+          .lut_busy        (1'b0),
           .land_copy       (unused_copy),
           .act_bank        (act_bank[g]),
           .eng_owner       (eng_owner[g]),

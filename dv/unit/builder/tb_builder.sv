@@ -207,6 +207,7 @@ module tb_builder;
         .path_rst_n     (1'b1),
         .eng_owner      (eng_owner[a]),
         .tok_busy       (tok_busy[a]),
+        .sw_flip_busy   (1'b0),
         .act_bank       (act_bank[a]),
         .work_bank      (work_bank[a]),
         .s_lut_req_valid(bus_valid[a]),
@@ -227,6 +228,7 @@ module tb_builder;
         .s_bld_rsp_rdata(rsp_rdata[a*WORD_W+:WORD_W]),
         .s_bld_rsp_err  (rsp_err[a]),
         .bld_work_bank  (port_work_bank[a]),
+        .write_busy     (),
         .dp_wr_en       (dp_en),
         .dp_wr_addr     (dp_addr),
         .dp_wr_data     (dp_data)

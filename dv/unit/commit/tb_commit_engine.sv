@@ -23,6 +23,7 @@ module tb_commit_engine;
   logic        accept_sos;
   logic        exit_tok;
   logic        exit_flip;
+  logic        lut_busy = 1'b0;
 
   // design outputs
   wire         eng_flip_done;
@@ -63,6 +64,7 @@ module tb_commit_engine;
       .land_flip(land_flip),
       .exit_tok(exit_tok),
       .exit_flip(exit_flip),
+      .lut_busy(lut_busy),
       .land_copy(land_copy),
       .act_bank(act_bank),
       .eng_owner(eng_owner),

@@ -27,6 +27,7 @@ module tb_dpd;
   logic eng_owner;
   logic tok_busy;
   logic tok_force;
+  logic lut_busy;
   logic [`HDFE_DAC_W-1:0] s_data;
   logic [`HDFE_SB_W-1:0] s_sb;
 
@@ -80,6 +81,7 @@ module tb_dpd;
       .act_bank       (act_bank),
       .eng_owner      (eng_owner),
       .tok_busy       (tok_busy),
+      .sw_flip_busy   (1'b0),
       .s_entry        (entry),
       .s_frac         (frac),
       .s_sig          (sig),
@@ -99,7 +101,8 @@ module tb_dpd;
       .s_lut_req_wen  (req_wen),
       .s_lut_rsp_valid(rsp_valid),
       .s_lut_rsp_rdata(rsp_rdata),
-      .s_lut_rsp_err  (rsp_err)
+      .s_lut_rsp_err  (rsp_err),
+      .lut_busy       (lut_busy)
   );
 
   initial begin

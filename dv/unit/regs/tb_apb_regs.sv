@@ -118,6 +118,7 @@ module tb_apb_regs #(
   logic [63:0] time_count;
   logic [NUM_ANT-1:0] sw_busy;
   logic [NUM_ANT-1:0] eng_owner;
+  logic [NUM_ANT-1:0] lut_busy = '0;
   logic [NUM_ANT-1:0] land_copy;
   logic [NUM_ANT*32-1:0] commit_status;
   logic [NUM_ANT*32-1:0] epoch;
@@ -202,6 +203,7 @@ module tb_apb_regs #(
       .req_cancel         (req_cancel),
       .sw_busy            (sw_busy),
       .eng_owner          (eng_owner),
+      .lut_busy           (lut_busy),
       .land_copy          (land_copy),
       .commit_status      (commit_status),
       .epoch              (epoch),
