@@ -888,7 +888,8 @@ flip can be pending or land while a software commit is pending. An engine
 flip carries the epoch and the live bank it expects. It lands on the next
 accepted sample, and it is refused at landing, with the flip-refused bit
 set and nothing changed, if the epoch or the live bank differ from what it
-carries, or if a software commit lands on the same sample. An engine flip
+carries, if a software commit lands on the same sample, or if the
+antenna's LUT port holds a write. An engine flip
 request is refused at once while software owns the banks or while the
 engine slot holds a flip that is pending or in flight. A pending engine
 flip that is dropped by a path soft reset is also refused. Engine flips do
@@ -898,6 +899,16 @@ its sample leaves the output stage. Software commits and engine flips may
 be in flight together, because an engine flip changes only the bank
 select and a software commit while the engine owns the banks never
 carries a flip.
+
+A LUT write and a flip of the same antenna exclude each other. The LUT
+port holds a write from the cycle after it takes the beat up to and
+including its last datapath word, seven cycles in all, or for one cycle
+when it refuses the beat at its second check (see `Memory window`_).
+While it holds a write, a software request with ``FLIP`` set gets ``pslverr``, sets the
+flip-refused bit and changes nothing, and an engine flip is refused at
+landing as above. The builder requests its flip only after the response
+to its last write, so in normal operation an engine flip never meets a
+write.
 
 The owner changes as follows. ``ADAPT_CTRL`` bit 0 is the request. The
 engine becomes owner when the bit is one, no software commit carrying a
@@ -1052,9 +1063,10 @@ Ownership decides the remaining responses:
      - write
    * - LUT bank
      - always, from the mirror
-     - only while software owns the banks, only to the bank that is not
-       active, and only while no token or flip of the antenna is in
-       flight
+     - only while software owns the banks, only to the bank that neither
+       the active bank select nor the actuator selects, and only while no
+       token of the antenna is in flight and no software flip is pending
+       or in flight
    * - pulse bank
      - only while the bank is writable
      - only while neither the active group nor the stage's working copy
@@ -1067,7 +1079,15 @@ Ownership decides the remaining responses:
      - only while no processing runs, one beat every second cycle
      - never
 
-A refused beat answers SLVERR and changes nothing. While an antenna's
+A refused beat answers SLVERR and changes nothing. The LUT port checks a
+write beat twice against these rules (the builder's writes against the
+engine's ownership): when it takes the beat and again in the next cycle,
+before it writes the mirror. A flip requested in the cycle the beat is
+taken is pending at the second check, so the beat is refused. A beat that
+passes both checks writes the mirror and then five datapath words, and it
+completes with OKAY even if the path is reset, the owner changes or a
+commit without a flip lands meanwhile, because no flip can land until its
+last word and the bank it writes stays idle. While an antenna's
 path is in soft reset its LUT and pulse banks answer SLVERR, and while
 the engine is in soft reset the capture buffer answers SLVERR. Where a
 read and a write meet on one address the order is free, per 32-bit word:
@@ -1186,6 +1206,17 @@ Where requests meet
        refused
    * - bus write to a LUT bank in the cycle a flip lands
      - refused (SLVERR)
+   * - bus write to a LUT bank taken in the cycle of a software request
+       with ``FLIP``
+     - the request is taken, the beat is refused (SLVERR) at its second
+       check and writes nothing
+   * - software request with ``FLIP`` while the LUT port holds a write
+     - ``pslverr`` and the flip-refused bit, the write completes
+   * - engine flip due while the LUT port holds a write
+     - the flip is refused (flip-refused bit), the write completes
+   * - path soft reset, owner change or a commit without a flip while the
+       LUT port holds a write that passed both checks
+     - the write completes with OKAY
    * - event and W1C of the same ``IRQ_STATUS`` bit in one cycle
      - the bit stays set
    * - overpower fire and a write of one to ``OVP_STATUS`` bit 0 in one

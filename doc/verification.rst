@@ -262,7 +262,8 @@ The commit engine task holds one ``hdfe_commit_engine`` and a model of its
 surroundings. The hardware reset is applied in the first cycle only. The
 rules of the register file are assumed: no request with ``MODE`` 3, no
 request together with a cancel and no flip request while the engine owns
-the banks. Samples are accepted in any cycle out of path reset and in the
+the banks or the LUT port holds a write. The LUT port's busy flag is
+free. Samples are accepted in any cycle out of path reset and in the
 first cycle of a path reset, because the input skid still takes a sample
 then. The time count is free, so it can jump, hold or step back, but it
 stays below 2\ :sup:`63` and never wraps. Engine flip requests carry any
@@ -273,8 +274,10 @@ and a path reset empties it.
 
 The ownership tasks add the LUT bus port (``hdfe_dpd_lut_port`` with two
 LUTs) and the pulse memory of one CFR stage (``hdfe_cfr_pulse_mem``) to
-that model. Their RAM contents are left out and read data is free. Bus,
-builder and generator requests are free. The actuator's bank select loads
+that model, with the port's busy flag connected to the commit engine and
+no rule of the register file assumed for it. Their RAM contents are left
+out and read data is free. Bus, builder and generator requests are free.
+A path reset can come in any cycle, also while the port writes. The actuator's bank select loads
 ``act_bank`` when a flip sample passes it, no sooner than 15 cycles after
 the landing, and follows ``act_bank`` during a path reset. The stage's
 working pulse bank loads the active group's bank when a token passes it,
@@ -338,13 +341,15 @@ and the active group's bank takes any value when a commit lands.
      - ``no_landing_behind_forced``, ``rule_nothing_behind_forced``,
        ``rule_tag_behind_forced_rejected``
    * - an engine flip lands only with the epoch and bank it carries,
-       under engine ownership and never with a software landing, a stale
-       one is refused at the sample, and every pending flip is answered at
-       an accepted sample (``eng_done_matches``, ``eng_stale_refused``,
-       ``eng_answered``, ``eng_needs_owner``)
+       under engine ownership, never with a software landing and never
+       while the LUT port holds a write, a stale one is refused at the
+       sample, and every pending flip is answered at an accepted sample
+       (``eng_done_matches``, ``eng_waits_for_lut``,
+       ``eng_stale_refused``, ``eng_answered``, ``eng_needs_owner``)
      - commit
-     - ``rule_eng_done_matches``, ``rule_eng_stale_refused``,
-       ``engine_flip_answered``, ``engine_pending_needs_owner``
+     - ``rule_eng_done_matches``, ``no_engine_flip_while_lut_writes``,
+       ``rule_eng_stale_refused``, ``engine_flip_answered``,
+       ``engine_pending_needs_owner``
    * - the engine becomes owner exactly when the enable is set, the engine
        is idle and no software flip is pending, in flight or requested,
        software becomes owner exactly when the enable is clear and no
@@ -364,32 +369,43 @@ and the active group's bank takes any value when a commit lands.
      - ``bank_write_idle``
    * - the LUT port takes a bus or builder write only from the owner, to
        a bank that neither ``act_bank`` nor the actuator selects, with no
-       token or flip in flight and out of path reset (``lut_take_*``)
-     - lut, 12, 5 s
-     - ``busy_write_refused``, ``builder_write_refused``
-   * - a LUT write never reaches the bank the actuator reads, provided the
-       path is not reset while the port writes (``lut_write_not_read``)
+       token in flight, no software flip pending or in flight and out of
+       path reset, and it checks the same again in the next cycle before
+       its first write (``lut_take_*``, ``lut_held_*``)
+     - lut, 12, 3 s
+     - ``busy_write_refused``, ``late_busy_write_refused``,
+       ``builder_write_refused``
+   * - a LUT write never reaches the bank the actuator reads
+       (``lut_write_not_read``)
      - lut
      - ``no_write_to_active_bank``
+   * - every LUT datapath write goes to a bank that neither ``act_bank``
+       nor the actuator selects, and no flip lands while the port writes,
+       through path resets and ownership changes
+       (``lut_write_not_read``, ``lut_write_idle_bank``,
+       ``lut_write_no_flip``)
+     - lut_write, 12, 2 s
+     - ``no_write_to_active_bank``, ``no_write_to_live_bank``,
+       ``no_flip_while_writing``,
+       ``no_sw_flip_request_while_lut_writes``
 
 The cover tasks reach, within 16 and 14 cycles, a tag and a symbol
 landing, a lead and a jump rejection, an engine flip landing while a
 software token is in flight, a stale engine flip refused, a landing on
 the forced sample, an owner release with a pending engine flip, bus and
-builder writes of a whole LUT word, a pulse write and a refused pulse
-write. The whole run takes about 7 s with three jobs.
+builder writes of a whole LUT word, a bus write refused at its second
+check because a flip was requested in the cycle it was taken, a flip
+request refused while the port writes, a LUT write that goes on through
+a path reset, a pulse write and a refused pulse write. The whole run
+takes about 7 s with three jobs.
 
-The task ``lut_write`` checks the same rules at the cycle of every LUT
-datapath write and is listed as an expected failure. The port checks a
-write only when it takes it and then writes for up to seven cycles. In
-the counterexample a bus write to the idle bank is taken together with a
-sample-mode flip request, the flip lands on the next sample and the path
-is reset in the cycle after it, so the actuator's bank select follows
-``act_bank`` to the bank that the port goes on writing for five cycles.
-Without the reset the same write lands in the new active bank while the
-flip is in flight. An ownership change or a path reset after the port
-has taken a write does not stop it either. The bound checker assertions
-in the third column run in every simulation.
+The exclusion of LUT writes and flips has three parts in the RTL: the
+port's second check, the refusal of a software flip request while the
+port writes, and the hold on engine flip landings. With any one of them
+taken out of a copy of the RTL, the ``lut_write`` task fails with a flip
+that lands while the port writes. These runs were made by hand and are
+not part of ``make formal``. The bound checker assertions in the third
+column run in every simulation.
 
 Mutants
 -------
