@@ -277,9 +277,10 @@ LUTs) and the pulse memory of one CFR stage (``hdfe_cfr_pulse_mem``) to
 that model, with the port's busy flag connected to the commit engine and
 no rule of the register file assumed for it. Their RAM contents are left
 out and read data is free. Bus, builder and generator requests are free.
-A path reset can come in any cycle, also while the port writes. The actuator's bank select loads
-``act_bank`` when a flip sample passes it, no sooner than 15 cycles after
-the landing, and follows ``act_bank`` during a path reset. The stage's
+A path reset can come in any cycle, also while the port writes. The
+actuator's bank select loads ``act_bank`` when a flip sample passes it,
+no sooner than 15 cycles after the landing, and follows ``act_bank``
+during a path reset. The stage's
 working pulse bank loads the active group's bank when a token passes it,
 and the active group's bank takes any value when a commit lands.
 
