@@ -453,10 +453,10 @@ signal does not reach. The step sums were not part of that run. Their
 widths cover full-scale inputs as well: abs(e) <= 2^15 and abs(d) <= 2^16
 give abs(S) < 2^46 and P < 2^47 over 16,256 samples, and both are held in
 56 bits. The tables were measured on the first fraction and one gain and
-error pass, before the delay steps were added. The error of each stage is its fixed-point result
-less the floating-point one, relative to the RMS of the floating-point
-result (to one sample for the fractional lag and to the value itself for
-the gain, the error power and the peak).
+error pass, before the delay steps were added. The error of each stage is
+its fixed-point result less the floating-point one, relative to the RMS of
+the floating-point result (to one sample for the fractional lag and to the
+value itself for the gain, the error power and the peak).
 
 .. list-table:: Error statistics
    :header-rows: 1
@@ -553,8 +553,8 @@ samples and errs by up to about 0.035 samples, which alone leaves an error
 floor near -43 dB. A peak at -32 or 31 has no parabola and starts from a
 fraction of zero, up to half a sample off. The first step takes the delay to
 within about 0.01 samples of tau from there and to within 0.001 from the
-parabola, and the second step leaves it within 0.002 samples in every case
-of the table below.
+parabola, and the second step leaves it within 0.002 samples in every run
+listed below.
 
 The floor below was measured by ``python3 dv/unit/align/align_floor.py
 exact`` and ``rx``, which carry the arithmetic of this document in NumPy
@@ -587,7 +587,7 @@ gains of 0.25, 0.6, 1.0 and 1.5.
 The floor is set by the interpolation error of the cubic interpolator at
 the band edge (the receiver model adds that of its own cubic delay) and, at
 small gains, by the rounding of y to 16 bits. In the same runs with noise,
-``err`` lay between 0.01 dB under and 0.96 dB over NG at a signal-to-noise
-ratio of 60 dB and within 0.03 dB of NG at 40 and 30 dB, and the delay was
+``err`` lay 0.02 to 0.96 dB over NG at a signal-to-noise ratio of 60 dB
+and within 0.03 dB of NG at 40 and 30 dB, and the delay was
 within 0.0013 samples of tau, the gain magnitude within 0.04 % and the
 phase within 0.023 degrees.

@@ -223,7 +223,8 @@ def main():
                 row[4] = max(row[4], abs(turn))
     print("largest err without noise (dB): " + ", ".join(f"gain {g} {v:.2f}" for g, v in floor.items()))
     for snr, row in worst.items():
-        print(f"snr {snr}: err - NG from {row[0]:+.2f} to {row[1]:+.2f} dB, delay within {row[2]:.4f}, "
+        spread = "" if snr is None else f"err - NG from {row[0]:+.2f} to {row[1]:+.2f} dB, "
+        print(f"snr {snr}: {spread}delay within {row[2]:.4f}, "
               f"gain within {100 * row[3]:.3f} %, phase within {row[4]:.3f} degrees")
 
 
