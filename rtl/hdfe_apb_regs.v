@@ -40,6 +40,7 @@ module hdfe_apb_regs #(
     input  wire [NUM_ANT*`HDFE_ANT_COUNTERS*`HDFE_APB_DATA_W-1:0] counters,
     output wire [                           `HDFE_APB_DATA_W-1:0] obs_ctrl,
     output wire                                                   obs_single,
+    input  wire                                                   ev_label_lost,
     output wire [                                           15:0] obs_settle,
     output wire [                                            5:0] tdd_slots,
     output wire [                               `HDFE_TIME_W-1:0] tdd_t0,
@@ -106,6 +107,23 @@ module hdfe_apb_regs #(
     `HDFE_DEF_CFR_CTRL,
     `HDFE_DEF_CFR_THRESH
   };
+  localparam [DATA_W-1:0] KEEP_DELAY2 = HAS_DELAY2 ? `HDFE_KEEP_DPD_DELAY : {DATA_W{1'b0}};
+  localparam [GRP_USED_W-1:0] GRP_KEEP = {
+    `HDFE_KEEP_OVP_CTRL,
+    `HDFE_KEEP_OVP_THRESH,
+    `HDFE_KEEP_OUT_RAMP,
+    `HDFE_KEEP_OUT_CTRL,
+    `HDFE_KEEP_TRIM,
+    KEEP_DELAY2,
+    `HDFE_KEEP_DPD_DELAY,
+    `HDFE_KEEP_DPD_DELAY,
+    `HDFE_KEEP_DPD_CTRL,
+    `HDFE_KEEP_CLIP_CEIL,
+    `HDFE_KEEP_CFR_CTRL,
+    `HDFE_KEEP_CFR_THRESH,
+    `HDFE_KEEP_CFR_CTRL,
+    `HDFE_KEEP_CFR_THRESH
+  };
 
   // implemented bits
   localparam [DATA_W-1:0] ANT_BITS = (1 << NUM_ANT) - 1;
@@ -114,7 +132,7 @@ module hdfe_apb_regs #(
       (ANT_BITS << `HDFE_IRQ_REFUSE_LSB) | (ANT_BITS << `HDFE_IRQ_FLIPREF_LSB) |
       (ANT_BITS << `HDFE_IRQ_LANDED_LSB) | (ANT_BITS << `HDFE_IRQ_OVERPWR_LSB) |
       (ANT_BITS << `HDFE_IRQ_METER_LSB) | (1 << `HDFE_IRQ_CAP_DONE) |
-      (1 << `HDFE_IRQ_CAP_DISCARD) | (32'hf << `HDFE_IRQ_ADAPT_HALT);
+      (1 << `HDFE_IRQ_CAP_DISCARD) | (32'hf << `HDFE_IRQ_ADAPT_HALT) | (1 << `HDFE_IRQ_LABEL_OVF);
   localparam [DATA_W-1:0] OBS_CTRL_MASK = (1 << `HDFE_OBS_CONT_BIT) | (1 << `HDFE_OBS_HOLD_BIT);
   localparam [DATA_W-1:0] OBS_ANT_MASK = (1 << `HDFE_OBS_EN_BIT) |
       (((1 << `HDFE_OBS_DELAY_W) - 1) << `HDFE_OBS_DELAY_LSB);
@@ -205,7 +223,7 @@ module hdfe_apb_regs #(
         wire ctrl_cancel = wr_data[`HDFE_CC_CANCEL_BIT];
         wire [`HDFE_MODE_W-1:0] ctrl_mode = wr_data[`HDFE_CC_MODE_LSB+:`HDFE_MODE_W];
         wire ctrl_flip = wr_data[`HDFE_CC_FLIP_BIT];
-        wire ctrl_bad = ctrl_request & (ctrl_cancel | (&ctrl_mode) | busy);
+        wire ctrl_bad = ctrl_request & (ctrl_cancel | (&ctrl_mode) | busy | ~s_apb_pstrb[0]);
         wire ctrl_flip_bad = ctrl_request & ctrl_flip & eng_owner[a];
         wire tag_write = ant_write & ((ant_off == `HDFE_ANT_TAG_LO) | (ant_off == `HDFE_ANT_TAG_HI));
         wire shadow_write = ant_write & in_shadow;
@@ -235,9 +253,13 @@ module hdfe_apb_regs #(
         always @* begin
           shadow_next = shadow_reg;
           for (write_word = 0; write_word < GRP_USED; write_word = write_word + 1) begin
-            if ((word == write_word[3:0]) && (HAS_DELAY2 || (write_word != `HDFE_GRP_DPD_DELAY2))) begin
-              shadow_next[write_word*DATA_W+:DATA_W] = merge(shadow_reg[write_word*DATA_W+:DATA_W],
-                                                             s_apb_pwdata, wr_mask, {DATA_W{1'b1}});
+            if (word == write_word[3:0]) begin
+              shadow_next[write_word*DATA_W+:DATA_W] = merge(
+                shadow_reg[write_word*DATA_W+:DATA_W],
+                s_apb_pwdata,
+                wr_mask,
+                GRP_KEEP[write_word*DATA_W+:DATA_W]
+              );
             end
           end
         end
@@ -306,7 +328,8 @@ module hdfe_apb_regs #(
           end else begin
             case (ant_off)
               `HDFE_ANT_COMMIT_CTRL: begin
-                rdata[`HDFE_CC_MODE_LSB+:`HDFE_MODE_W] = status[`HDFE_CS_MODE_LSB+:`HDFE_MODE_W];
+                rdata[`HDFE_CC_MODE_LSB+:`HDFE_MODE_W] = status[`HDFE_CS_MODE_LSB+:`HDFE_MODE_W] &
+                                                        {`HDFE_MODE_W{status[`HDFE_CS_PENDING_BIT]}};
                 rdata[`HDFE_CC_FLIP_BIT] = status[`HDFE_CS_PENDING_BIT] &
                                            status[`HDFE_CS_FLIPPEND_BIT];
               end
@@ -376,6 +399,7 @@ module hdfe_apb_regs #(
   reg irq_reg;
   reg [DATA_W-1:0] obs_ctrl_reg;
   reg obs_single_reg;
+  reg label_lost_reg;
   reg [15:0] obs_settle_reg;
   reg [5:0] tdd_slots_reg;
   reg [`HDFE_TIME_W-1:0] tdd_t0_reg;
@@ -390,6 +414,7 @@ module hdfe_apb_regs #(
   wire irq_status_write = global_wr & (addr == `HDFE_REG_IRQ_STATUS);
   wire irq_enable_write = global_wr & (addr == `HDFE_REG_IRQ_ENABLE);
   wire obs_ctrl_write = global_wr & (addr == `HDFE_REG_OBS_CTRL);
+  wire lost_clear = obs_ctrl_write & wr_data[`HDFE_OBS_LOST_CLEAR_BIT];
   wire [DATA_W-1:0] settle_merged = merge(
       {16'd0, obs_settle_reg}, s_apb_pwdata, wr_mask, 32'h0000_ffff
   );
@@ -406,6 +431,7 @@ module hdfe_apb_regs #(
       ({{(DATA_W - 1) {1'b0}}, ev_cap_done} << `HDFE_IRQ_CAP_DONE) |
       ({{(DATA_W - 1) {1'b0}}, ev_cap_discard} << `HDFE_IRQ_CAP_DISCARD) |
       ({{(DATA_W - 4) {1'b0}}, ev_engine} << `HDFE_IRQ_ADAPT_HALT) |
+      ({{(DATA_W - 1) {1'b0}}, ev_label_lost} << `HDFE_IRQ_LABEL_OVF) |
       (({{(DATA_W - NUM_ANT) {1'b0}}, ev_overpower}) << `HDFE_IRQ_OVERPWR_LSB) |
       (({{(DATA_W - NUM_ANT) {1'b0}}, ev_meter}) << `HDFE_IRQ_METER_LSB);
 
@@ -427,6 +453,7 @@ module hdfe_apb_regs #(
       irq_reg <= 1'b0;
       obs_ctrl_reg <= {DATA_W{1'b0}};
       obs_single_reg <= 1'b0;
+      label_lost_reg <= 1'b0;
       obs_settle_reg <= 16'd0;
       tdd_slots_reg <= 6'd0;
       tdd_t0_reg <= {`HDFE_TIME_W{1'b0}};
@@ -436,6 +463,8 @@ module hdfe_apb_regs #(
       irq_enable_reg <= irq_enable_next;
       irq_reg <= |(irq_status_next & irq_enable_next);
       obs_single_reg <= obs_ctrl_write & wr_data[`HDFE_OBS_SINGLE_BIT];
+      if (ev_label_lost) label_lost_reg <= 1'b1;
+      else if (lost_clear) label_lost_reg <= 1'b0;
       if (time_lo_read) time_hi_reg <= time_count[`HDFE_TIME_W-1:DATA_W];
       if (obs_ctrl_write) obs_ctrl_reg <= merge(obs_ctrl_reg, s_apb_pwdata, wr_mask, OBS_CTRL_MASK);
       if (global_wr) begin
@@ -500,7 +529,10 @@ module hdfe_apb_regs #(
           global_rdata[15:0] = obs_settle_reg;
           global_read_only   = 1'b0;
         end
-        `HDFE_REG_OBS_STATUS: global_rdata = obs_status;
+        `HDFE_REG_OBS_STATUS: begin
+          global_rdata = obs_status;
+          global_rdata[`HDFE_OBS_ST_LOST_BIT] = label_lost_reg;
+        end
         `HDFE_REG_CAP_TAG: global_rdata = cap_tag;
         `HDFE_REG_CAP_TIME_LO: global_rdata = cap_time[DATA_W-1:0];
         `HDFE_REG_CAP_TIME_HI: global_rdata = cap_time[`HDFE_TIME_W-1:DATA_W];

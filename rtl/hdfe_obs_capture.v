@@ -30,6 +30,7 @@ module hdfe_obs_capture #(
     input  wire                           sym_dl,
     input  wire                           sym_other,
     input  wire                           aligned,
+    input  wire [            NUM_ANT-1:0] label_lost,
     output wire                           capture_start,
     output wire                           capture_end,
     output wire                           capture_done,
@@ -73,6 +74,7 @@ module hdfe_obs_capture #(
   reg     [ BEAT_W-1:0] sel_u;
   reg                   sel_valid;
   reg                   sel_quiet;
+  reg                   sel_lost;
   reg                   sel_path_rst_n;
   reg                   sel_tok_busy;
   reg     [EPOCH_W-1:0] sel_epoch;
@@ -85,6 +87,7 @@ module hdfe_obs_capture #(
     sel_u          = {BEAT_W{1'b0}};
     sel_valid      = 1'b0;
     sel_quiet      = 1'b0;
+    sel_lost       = 1'b0;
     sel_path_rst_n = 1'b0;
     sel_tok_busy   = 1'b0;
     sel_epoch      = {EPOCH_W{1'b0}};
@@ -96,6 +99,7 @@ module hdfe_obs_capture #(
       sel_u          = cap_u[ant*BEAT_W+:BEAT_W];
       sel_valid      = cap_valid[ant];
       sel_quiet      = out_quiet[ant];
+      sel_lost       = label_lost[ant];
       sel_path_rst_n = path_rst_n[ant];
       sel_tok_busy   = tok_busy[ant];
       sel_epoch      = epoch[ant*EPOCH_W+:EPOCH_W];
@@ -117,6 +121,7 @@ module hdfe_obs_capture #(
   reg               valid_reg;
   reg               other_reg;
   reg               quiet_reg;
+  reg               lost_reg;
   reg               path_rst_n_reg;
   reg               obs_valid_reg;
   reg [EPOCH_W-1:0] epoch_reg;
@@ -134,6 +139,7 @@ module hdfe_obs_capture #(
       valid_reg      <= 1'b0;
       other_reg      <= 1'b0;
       quiet_reg      <= 1'b0;
+      lost_reg       <= 1'b0;
       path_rst_n_reg <= 1'b0;
       obs_valid_reg  <= 1'b0;
       tready_reg     <= 1'b0;
@@ -141,6 +147,7 @@ module hdfe_obs_capture #(
       valid_reg      <= sel_valid;
       other_reg      <= sym_other;
       quiet_reg      <= sel_quiet;
+      lost_reg       <= sel_lost;
       path_rst_n_reg <= sel_path_rst_n;
       obs_valid_reg  <= s_axis_obs_tvalid & tready_reg;
       tready_reg     <= 1'b1;
@@ -166,6 +173,8 @@ module hdfe_obs_capture #(
   wire                      epoch_hit;
   wire                      stall_hit;
   wire                      gap_hit;
+  wire                      other_hit;
+  wire                      lost_hit;
   wire                      discard;
   wire                      finish;
   reg  [`HDFE_REASON_W-1:0] reason;
@@ -174,8 +183,10 @@ module hdfe_obs_capture #(
   assign epoch_hit = epoch_reg != tag_epoch_reg;
   assign stall_hit = xu_run_reg & ~valid_reg;
   assign gap_hit = y_run_reg & ~obs_valid_reg;
+  assign other_hit = xu_run_reg & other_reg;
+  assign lost_hit = xu_run_reg & lost_reg;
   assign discard   = running_reg &
-      (reset_hit | epoch_hit | quiet_reg | stall_hit | gap_hit | (xu_run_reg & other_reg));
+      (reset_hit | epoch_hit | quiet_reg | stall_hit | gap_hit | other_hit | lost_hit);
   assign finish = running_reg & ~discard & y_run_reg & (y_index_reg == BEAT_LAST);
 
   always @(*) begin
@@ -184,7 +195,8 @@ module hdfe_obs_capture #(
     else if (quiet_reg) reason = `HDFE_REASON_MUTE;
     else if (stall_hit) reason = `HDFE_REASON_STALL;
     else if (gap_hit) reason = `HDFE_REASON_OBS_GAP;
-    else reason = `HDFE_REASON_UPLINK;
+    else if (other_hit) reason = `HDFE_REASON_UPLINK;
+    else reason = `HDFE_REASON_LABEL;
   end
 
   always @(posedge clk) begin

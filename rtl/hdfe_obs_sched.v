@@ -32,7 +32,9 @@ module hdfe_obs_sched #(
     output wire                                             armed,
     output wire                                             sym_dl,
     output wire                                             sym_other,
-    output wire                                             aligned
+    output wire                                             aligned,
+    output wire [                              NUM_ANT-1:0] label_lost,
+    output wire                                             ev_label_lost
 );
 
   localparam [1:0] ST_IDLE = 2'd0;
@@ -51,20 +53,22 @@ module hdfe_obs_sched #(
   hdfe_obs_tdd #(
       .NUM_ANT(NUM_ANT)
   ) u_tdd (
-      .clk        (clk),
-      .hw_rst_n   (hw_rst_n),
-      .time_count (time_count),
-      .slot_strobe(slot_strobe),
-      .tdd_slots  (tdd_slots),
-      .tdd_t0     (tdd_t0),
-      .dl_pattern (dl_pattern),
-      .cap_sb     (cap_sb),
-      .cap_valid  (cap_valid),
-      .accept_sos (accept_sos),
-      .path_rst_n (path_rst_n),
-      .aligned    (aligned),
-      .sym_dl     (tap_dl),
-      .sym_other  (tap_other)
+      .clk          (clk),
+      .hw_rst_n     (hw_rst_n),
+      .time_count   (time_count),
+      .slot_strobe  (slot_strobe),
+      .tdd_slots    (tdd_slots),
+      .tdd_t0       (tdd_t0),
+      .dl_pattern   (dl_pattern),
+      .cap_sb       (cap_sb),
+      .cap_valid    (cap_valid),
+      .accept_sos   (accept_sos),
+      .path_rst_n   (path_rst_n),
+      .aligned      (aligned),
+      .sym_dl       (tap_dl),
+      .sym_other    (tap_other),
+      .label_lost   (label_lost),
+      .ev_label_lost(ev_label_lost)
   );
 
   // eligibility

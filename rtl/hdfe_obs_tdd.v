@@ -19,7 +19,9 @@ module hdfe_obs_tdd #(
     input  wire [                              NUM_ANT-1:0] path_rst_n,
     output wire                                             aligned,
     output wire [                              NUM_ANT-1:0] sym_dl,
-    output wire [                              NUM_ANT-1:0] sym_other
+    output wire [                              NUM_ANT-1:0] sym_other,
+    output wire [                              NUM_ANT-1:0] label_lost,
+    output wire                                             ev_label_lost
 );
 
   localparam SLOT_W = 6;
@@ -33,6 +35,7 @@ module hdfe_obs_tdd #(
   localparam PTR_W = 2;
   localparam COUNT_W = 3;
   localparam [COUNT_W-1:0] QUEUE_FULL = QUEUE_DEPTH;
+  localparam LOST_W = 10;
 
   // pattern word of a slot label, all uplink without an index
   function automatic [WORD_W-1:0] label_word;
@@ -107,6 +110,7 @@ module hdfe_obs_tdd #(
 
   // the counter two cycles on includes every strobe up to the acceptance
   wire [LABEL_W-1:0] label_now = {aligned_reg, slot_reg};
+  wire [NUM_ANT-1:0] lose_first;
 
   genvar ant;
   generate
@@ -148,26 +152,40 @@ module hdfe_obs_tdd #(
       reg [LABEL_W-1:0] tap_label_reg;
       reg [WORD_W-1:0] head_word_reg;
       reg [WORD_W-1:0] tap_word_reg;
+      reg [LOST_W-1:0] lost_reg;
+      reg lose_first_reg;
       integer entry;
 
+      // Starts of slot behind a lost label are counted, not queued, so that
+      // every queued label still belongs to the start of slot that reads it.
       wire filled = (count_reg != {COUNT_W{1'b0}});
       wire [LABEL_W-1:0] head_label = filled ? queue_reg[rd_ptr_reg] : {LABEL_W{1'b0}};
-      wire push = sot_delay_reg[2] & (count_reg != QUEUE_FULL);
       wire tap_sot = sym_start & slot_start;
       wire pop = tap_sot & filled;
+      wire losing = (lost_reg != {LOST_W{1'b0}});
+      wire room = (count_reg != QUEUE_FULL) | pop;
+      wire push = sot_delay_reg[2] & ~losing & room;
+      wire lose = sot_delay_reg[2] & (losing | ~room);
+      wire settle = tap_sot & ~filled & losing;
       wire [LABEL_W-1:0] tap_label_next = tap_sot ? head_label : tap_label_reg;
+      wire [LOST_W-1:0] lose_step = {{(LOST_W - 1) {1'b0}}, lose};
+      wire [LOST_W-1:0] settle_step = {{(LOST_W - 1) {1'b0}}, settle};
 
       always @(posedge clk) begin
         if (path_clear) begin
-          wr_ptr_reg    <= {PTR_W{1'b0}};
-          rd_ptr_reg    <= {PTR_W{1'b0}};
-          count_reg     <= {COUNT_W{1'b0}};
-          tap_label_reg <= {LABEL_W{1'b0}};
-          head_word_reg <= {WORD_W{1'b0}};
-          tap_word_reg  <= {WORD_W{1'b0}};
+          wr_ptr_reg     <= {PTR_W{1'b0}};
+          rd_ptr_reg     <= {PTR_W{1'b0}};
+          count_reg      <= {COUNT_W{1'b0}};
+          tap_label_reg  <= {LABEL_W{1'b0}};
+          head_word_reg  <= {WORD_W{1'b0}};
+          tap_word_reg   <= {WORD_W{1'b0}};
+          lost_reg       <= {LOST_W{1'b0}};
+          lose_first_reg <= 1'b0;
           for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1)
           queue_reg[entry] <= {LABEL_W{1'b0}};
         end else begin
+          lost_reg <= lost_reg + lose_step - settle_step;
+          lose_first_reg <= lose & ~losing;
           if (push) queue_reg[wr_ptr_reg] <= label_now;
           wr_ptr_reg <= wr_ptr_reg + {{(PTR_W - 1) {1'b0}}, push};
           rd_ptr_reg <= rd_ptr_reg + {{(PTR_W - 1) {1'b0}}, pop};
@@ -201,9 +219,13 @@ module hdfe_obs_tdd #(
         end
       end
 
-      assign sym_dl[ant]    = sym_start & downlink;
-      assign sym_other[ant] = sym_start & ~downlink;
+      assign sym_dl[ant]     = sym_start & downlink;
+      assign sym_other[ant]  = sym_start & ~downlink;
+      assign label_lost[ant] = losing;
+      assign lose_first[ant] = lose_first_reg;
     end
   endgenerate
+
+  assign ev_label_lost = |lose_first;
 
 endmodule

@@ -153,6 +153,8 @@ module hdfe_top #(
   // observation signals
   wire [                     31:0] obs_ctrl;
   wire                             obs_single;
+  wire [              NUM_ANT-1:0] label_lost;
+  wire                             ev_label_lost;
   wire [                     15:0] obs_settle_cycles;
   wire [                      5:0] tdd_slots;
   wire [         `HDFE_TIME_W-1:0] tdd_t0;
@@ -267,6 +269,7 @@ module hdfe_top #(
       .counters         (counters),
       .obs_ctrl         (obs_ctrl),
       .obs_single       (obs_single),
+      .ev_label_lost    (ev_label_lost),
       .obs_settle       (obs_settle_cycles),
       .tdd_slots        (tdd_slots),
       .tdd_t0           (tdd_t0),
@@ -495,7 +498,9 @@ module hdfe_top #(
       .armed        (sched_armed),
       .sym_dl       (sched_sym_dl),
       .sym_other    (sched_sym_other),
-      .aligned      (sched_aligned)
+      .aligned      (sched_aligned),
+      .label_lost   (label_lost),
+      .ev_label_lost(ev_label_lost)
   );
 
   hdfe_obs_capture #(
@@ -524,6 +529,7 @@ module hdfe_top #(
       .sym_dl           (sched_sym_dl),
       .sym_other        (sched_sym_other),
       .aligned          (sched_aligned),
+      .label_lost       (label_lost),
       .capture_start    (capture_start),
       .capture_end      (capture_end),
       .capture_done     (capture_done),

@@ -156,6 +156,8 @@ module tb_obs;
   logic         sym_dl;
   logic         sym_other;
   logic         aligned;
+  logic [NUM_ANT-1:0] label_lost;
+  logic         ev_label_lost;
   logic         capture_start;
   logic         capture_end;
   logic         capture_done;
@@ -200,7 +202,9 @@ module tb_obs;
       .armed        (armed),
       .sym_dl       (sym_dl),
       .sym_other    (sym_other),
-      .aligned      (aligned)
+      .aligned      (aligned),
+      .label_lost   (label_lost),
+      .ev_label_lost(ev_label_lost)
   );
 
   hdfe_obs_capture #(
@@ -229,6 +233,7 @@ module tb_obs;
       .sym_dl           (sym_dl),
       .sym_other        (sym_other),
       .aligned          (aligned),
+      .label_lost       (label_lost),
       .capture_start    (capture_start),
       .capture_end      (capture_end),
       .capture_done     (capture_done),

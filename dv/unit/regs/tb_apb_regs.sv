@@ -132,6 +132,7 @@ module tb_apb_regs #(
   logic [31:0] cap_done_count;
   logic [31:0] cap_discard_count;
   logic ev_cap_done;
+  logic ev_label_lost;
   logic ev_cap_discard;
   logic [31:0] eng_reg_rdata;
   logic eng_reg_mapped;
@@ -213,6 +214,7 @@ module tb_apb_regs #(
       .counters           (counters),
       .obs_ctrl           (obs_ctrl),
       .obs_single         (obs_single),
+      .ev_label_lost      (ev_label_lost),
       .obs_settle         (obs_settle),
       .tdd_slots          (tdd_slots),
       .tdd_t0             (tdd_t0),
@@ -290,7 +292,7 @@ module tb_apb_regs #(
 
   function automatic logic [31:0] irq_valid_mask();
     logic [31:0] mask;
-    mask = 32'h3f00_0000;
+    mask = 32'h7f00_0000;
     for (int a = 0; a < NUM_ANT; a++) mask |= 32'h0011_1111 << a;
     return mask;
   endfunction
@@ -579,6 +581,7 @@ module tb_apb_regs #(
     ev_meter = '0;
     ev_cap_done = 0;
     ev_cap_discard = 0;
+    ev_label_lost = 0;
     ev_engine = '0;
     time_count = time_count + 1;
     if ($urandom_range(999) == 0)
@@ -635,6 +638,7 @@ module tb_apb_regs #(
       if (bits[`HDFE_IRQ_LANDED_LSB+a]) ev_landed[a] = 1;
     end
     if (bits[`HDFE_IRQ_CAP_DONE]) ev_cap_done = 1;
+    if (bits[`HDFE_IRQ_LABEL_OVF]) ev_label_lost = 1;
     if (bits[`HDFE_IRQ_CAP_DISCARD]) ev_cap_discard = 1;
     for (int e = 0; e < 4; e++) if (bits[`HDFE_IRQ_ADAPT_HALT+e]) ev_engine[e] = 1;
   endtask
@@ -687,6 +691,7 @@ module tb_apb_regs #(
     ev_meter = '0;
     ev_cap_done = 0;
     ev_cap_discard = 0;
+    ev_label_lost = 0;
     ev_engine = '0;
     c_done = '0;
   endtask
@@ -699,6 +704,7 @@ module tb_apb_regs #(
   logic [31:0] m_irq_unknown;
   logic [31:0] m_time_hi;
   logic [31:0] m_obs_ctrl;
+  logic m_label_lost;
   logic [31:0] m_obs_settle;
   logic [31:0] m_tdd_ctrl;
   logic [63:0] m_tdd_t0;
@@ -720,6 +726,7 @@ module tb_apb_regs #(
     m_irq_unknown = 0;
     m_time_hi = 0;
     m_obs_ctrl = 0;
+    m_label_lost = 0;
     m_obs_settle = 0;
     m_tdd_ctrl = 0;
     m_tdd_t0 = 0;
@@ -756,7 +763,7 @@ module tb_apb_regs #(
       R_IRQ_PENDING: return m_irq_status & m_irq_enable;
       R_OBS_CTRL: return m_obs_ctrl;
       R_OBS_SETTLE: return m_obs_settle;
-      R_OBS_STATUS: return obs_status;
+      R_OBS_STATUS: return obs_status | (32'(m_label_lost) << `HDFE_OBS_ST_LOST_BIT);
       R_CAP_TAG: return cap_tag;
       R_CAP_TIME_LO: return cap_time[31:0];
       R_CAP_TIME_HI: return cap_time[63:32];
@@ -912,6 +919,7 @@ module tb_apb_regs #(
     bits[`HDFE_IRQ_CAP_DONE] = ev_cap_done;
     bits[`HDFE_IRQ_CAP_DISCARD] = ev_cap_discard;
     bits[`HDFE_IRQ_ADAPT_HALT+:4] = ev_engine;
+    bits[`HDFE_IRQ_LABEL_OVF] = ev_label_lost;
     return bits;
   endfunction
 
@@ -1096,6 +1104,7 @@ module tb_apb_regs #(
       R_OBS_CTRL: begin
         m_obs_ctrl = (m_obs_ctrl & keep) | put;
         x_single   = bm[0] && t.data[`HDFE_OBS_SINGLE_BIT];
+        if (bm[0] && t.data[`HDFE_OBS_LOST_CLEAR_BIT]) m_label_lost = 0;
       end
       R_OBS_SETTLE: m_obs_settle = (m_obs_settle & keep) | put;
       R_TDD_CTRL: m_tdd_ctrl = (m_tdd_ctrl & keep) | put;
@@ -1459,6 +1468,7 @@ module tb_apb_regs #(
       if ((events & clear_bits) != 0) n_irq_race++;
       m_irq_unknown &= ~(clear_bits | events | set_bits);
       m_irq_status = ((m_irq_status & ~clear_bits) | events | set_bits) & irq_valid_mask();
+      if (events[`HDFE_IRQ_LABEL_OVF]) m_label_lost = 1;
 
       // the active group takes the shadow group on a landing
       for (int a = 0; a < NUM_ANT; a++)
