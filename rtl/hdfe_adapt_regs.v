@@ -67,13 +67,7 @@ module hdfe_adapt_regs #(
   wire [3:0] stat_word = ant_off[5:2];
   wire write_en = reg_sel & reg_write;
 
-  function automatic [DATA_W-1:0] merge;
-    input [DATA_W-1:0] old;
-    input [DATA_W-1:0] data;
-    input [DATA_W-1:0] mask;
-    input [DATA_W-1:0] keep;
-    merge = ((old & ~mask) | (data & mask)) & keep;
-  endfunction
+  `include "hdfe_merge.vh"
 
   // global settings
   reg  [DATA_W-1:0] eng_ctrl_reg;

@@ -170,13 +170,7 @@ module hdfe_apb_regs #(
       (ant_off <= `HDFE_ANT_ADAPT_LAST);
   wire eng_space = eng_global | eng_ant;
 
-  function automatic [DATA_W-1:0] merge;
-    input [DATA_W-1:0] old;
-    input [DATA_W-1:0] data;
-    input [DATA_W-1:0] mask;
-    input [DATA_W-1:0] keep;
-    merge = ((old & ~mask) | (data & mask)) & keep;
-  endfunction
+  `include "hdfe_merge.vh"
 
   // per-antenna blocks
   wire [ANT_SLOTS*DATA_W-1:0] ant_rdata;

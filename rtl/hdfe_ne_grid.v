@@ -79,39 +79,24 @@ module hdfe_ne_grid #(
     end
   endfunction
 
-  // operand slots of a lane in a pass
-  function integer lane_x;
+  // operand slot of a lane in a pass, x or y
+  function integer lane_slot;
     input integer pass;
     input integer lane;
+    input integer want_y;
     integer pair;
     integer index;
     begin
       if (pass >= PASSES) begin
-        lane_x = ZERO;
+        lane_slot = ZERO;
       end else if (lane < NUM_LANES) begin
-        pair   = entry_pair(pass * NUM_LANES + lane);
-        lane_x = (pair < 0) ? ZERO : pair / 64;
+        pair = entry_pair(pass * NUM_LANES + lane);
+        if (pair < 0) lane_slot = ZERO;
+        else lane_slot = (want_y != 0) ? pair % 64 : pair / 64;
       end else begin
-        index  = CROSS * pass + lane - NUM_LANES;
-        lane_x = (index <= NUM_COEF) ? index : ZERO;
-      end
-    end
-  endfunction
-
-  function integer lane_y;
-    input integer pass;
-    input integer lane;
-    integer pair;
-    integer index;
-    begin
-      if (pass >= PASSES) begin
-        lane_y = ZERO;
-      end else if (lane < NUM_LANES) begin
-        pair   = entry_pair(pass * NUM_LANES + lane);
-        lane_y = (pair < 0) ? ZERO : pair % 64;
-      end else begin
-        index  = CROSS * pass + lane - NUM_LANES;
-        lane_y = (index <= NUM_COEF) ? TARGET : ZERO;
+        index = CROSS * pass + lane - NUM_LANES;
+        if (index > NUM_COEF) lane_slot = ZERO;
+        else lane_slot = (want_y != 0) ? TARGET : index;
       end
     end
   endfunction
@@ -152,8 +137,8 @@ module hdfe_ne_grid #(
       reg  [              3:0] pass_reg;
 
       for (pass = 0; pass < PASS_SLOTS; pass = pass + 1) begin : g_pass
-        localparam integer SLOT_X = lane_x(pass, lane);
-        localparam integer SLOT_Y = lane_y(pass, lane);
+        localparam integer SLOT_X = lane_slot(pass, lane, 0);
+        localparam integer SLOT_Y = lane_slot(pass, lane, 1);
         assign pick_x[pass*SW+:SW] = operands[SLOT_X*SW+:SW];
         assign pick_y[pass*SW+:SW] = operands[SLOT_Y*SW+:SW];
       end
