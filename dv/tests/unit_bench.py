@@ -26,14 +26,6 @@ COVER_CHECK = "rtl/check/hdfe_cover_check.sv"
 BENCH_NAMES = {}
 
 
-def coverage_flags():
-    return getattr(hdfe_sim, "coverage_flags", lambda: [])()
-
-
-def coverage_plusargs(name):
-    return getattr(hdfe_sim, "coverage_plusargs", lambda name: [])(name)
-
-
 def bench_name(sources):
     for source in sources:
         parts = Path(source).parts
@@ -52,6 +44,7 @@ def require(sources, what):
 
 def digest(command, sources):
     value = hashlib.sha256(" ".join(command).encode())
+    value.update(hdfe_sim.coverage_digest())
     for source in sources:
         value.update((ROOT / source).read_bytes())
     for path in sorted(INCLUDE.glob("*.vh")):
@@ -73,7 +66,7 @@ def build(obj, top, sources, options=(), what=None):
     obj = Path(obj)
     binary = obj / top
     command = VERILATOR + [f"-I{INCLUDE}", "--top-module", top, "--Mdir", str(obj), "-o", top]
-    command += coverage_flags() + list(options) + [str(ROOT / source) for source in sources]
+    command += hdfe_sim.coverage_flags() + list(options) + [str(ROOT / source) for source in sources]
     stamp = Path(f"{obj}.stamp")
     wanted = digest(command, sources)
     obj.parent.mkdir(parents=True, exist_ok=True)
@@ -100,7 +93,7 @@ def run(binary, directory, plusargs, seed, timeout=600, log="run.log"):
     command = [str(binary), *plusargs, "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     name = BENCH_NAMES.get(str(binary))
     if name is not None:
-        command += coverage_plusargs(name)
+        command += hdfe_sim.coverage_plusargs(name)
     result = subprocess.run(command, cwd=directory, capture_output=True, text=True, timeout=timeout)
     text = result.stdout + result.stderr
     (directory / log).write_text(text)
