@@ -1,3 +1,5 @@
+`include "hdfe_defs.vh"
+
 module tb_adapt;
 
   parameter int NUM_ANT = 4;
@@ -371,8 +373,8 @@ module tb_adapt;
       32'h0,
       32'h4000,
       32'h358637bd,
-      32'h3727c5ac,
-      32'h3fa00000,
+      32'h3649539c,
+      32'h40800000,
       32'h3dcccccd,
       32'h00400043,
       32'h3f800000,
@@ -391,6 +393,20 @@ module tb_adapt;
   };
 
   logic [31:0] coef_model[NUM_ANT][16];
+
+  // default coefficient set of the build
+  function automatic logic [31:0] coef_default(input int word);
+    logic [31:0] large_set[10];
+    logic [31:0] small_set[6];
+    large_set = '{`HDFE_DEF_COEF_MAP0_LARGE, `HDFE_DEF_COEF_MAP1_LARGE, `HDFE_DEF_COEF_MAP2_LARGE,
+              `HDFE_DEF_COEF_MAP3_LARGE, `HDFE_DEF_COEF_MAP4_LARGE, `HDFE_DEF_COEF_MAP5_LARGE,
+              `HDFE_DEF_COEF_MAP6_LARGE, `HDFE_DEF_COEF_MAP7_LARGE, `HDFE_DEF_COEF_MAP8_LARGE,
+              `HDFE_DEF_COEF_MAP9_LARGE};
+    small_set = '{`HDFE_DEF_COEF_MAP0_SMALL, `HDFE_DEF_COEF_MAP1_SMALL, `HDFE_DEF_COEF_MAP2_SMALL,
+              `HDFE_DEF_COEF_MAP3_SMALL, `HDFE_DEF_COEF_MAP4_SMALL, `HDFE_DEF_COEF_MAP5_SMALL};
+    if (NUM_COEF > 24) return word < 10 ? large_set[word] : 32'h0;
+    return word < 6 ? small_set[word] : 32'h0;
+  endfunction
 
   task automatic check_registers();
     logic [31:0] value;
@@ -424,8 +440,8 @@ module tb_adapt;
       end
       for (int off = 'h1e4; off <= 'h1fc; off += 4) reg_r(ant_addr(ant, off), value, 1);
       for (int w = 0; w < 16; w++) begin
-        coef_model[ant][w] = 0;
-        reg_expect(ant_addr(ant, 'h180 + 4 * w), 0);
+        coef_model[ant][w] = coef_default(w);
+        reg_expect(ant_addr(ant, 'h180 + 4 * w), coef_model[ant][w]);
       end
     end
   endtask

@@ -277,8 +277,9 @@ module tb_apb_regs #(
       `HDFE_GRP_CFR1_CTRL, `HDFE_GRP_CFR2_CTRL: return `HDFE_DEF_CFR_CTRL;
       `HDFE_GRP_CLIP_CEIL: return `HDFE_DEF_CLIP_CEIL;
       `HDFE_GRP_DPD_CTRL: return `HDFE_DEF_DPD_CTRL;
-      `HDFE_GRP_DPD_DELAY0, `HDFE_GRP_DPD_DELAY1: return `HDFE_DEF_DPD_DELAY;
-      `HDFE_GRP_DPD_DELAY2: return NUM_LUT > 8 ? `HDFE_DEF_DPD_DELAY : 32'h0;
+      `HDFE_GRP_DPD_DELAY0: return NUM_LUT > 8 ? `HDFE_DEF_DPD_DELAY0_LARGE : `HDFE_DEF_DPD_DELAY0_SMALL;
+      `HDFE_GRP_DPD_DELAY1: return NUM_LUT > 8 ? `HDFE_DEF_DPD_DELAY1_LARGE : `HDFE_DEF_DPD_DELAY1_SMALL;
+      `HDFE_GRP_DPD_DELAY2: return NUM_LUT > 8 ? `HDFE_DEF_DPD_DELAY2_LARGE : 32'h0;
       `HDFE_GRP_TRIM: return `HDFE_DEF_TRIM;
       `HDFE_GRP_OUT_CTRL: return `HDFE_DEF_OUT_CTRL;
       `HDFE_GRP_OUT_RAMP: return `HDFE_DEF_OUT_RAMP;
@@ -311,8 +312,9 @@ module tb_apb_regs #(
     r.reset = reset;
     r.beyond = 0;
     // unlisted bits of a writable register read back as stored or as zero,
-    // the specification says zero only for the interrupt registers
-    r.care = access == A_RW && id != R_IRQ_ENABLE && mask != 0 ? mask : 32'hffff_ffff;
+    // the specification says zero only for the interrupt registers and the
+    // settings group
+    r.care = access == A_RW && id != R_IRQ_ENABLE && id != R_SHADOW && mask != 0 ? mask : 32'hffff_ffff;
     if (id == R_OBS_CTRL) r.care = 32'h7;
     return r;
   endfunction
@@ -710,8 +712,6 @@ module tb_apb_regs #(
   logic [31:0] m_obs_ant[NUM_ANT];
   logic [31:0] m_meter_len[NUM_ANT];
   logic [31:0] m_ccdf[NUM_ANT][`HDFE_CCDF_BINS];
-  logic [1:0] m_last_mode[NUM_ANT];
-  logic m_last_flip[NUM_ANT];
 
   task automatic model_reset();
     m_soft = 0;
@@ -734,8 +734,6 @@ module tb_apb_regs #(
       m_obs_ant[a] = 0;
       m_meter_len[a] = `HDFE_DEF_METER_LEN;
       for (int i = 0; i < `HDFE_CCDF_BINS; i++) m_ccdf[a][i] = 0;
-      m_last_mode[a] = 0;
-      m_last_flip[a] = 0;
     end
   endtask
 
@@ -981,7 +979,6 @@ module tb_apb_regs #(
       x_care = r.care;
       if (r.id == R_IRQ_STATUS) x_care = ~m_irq_unknown;
       if (r.id == R_IRQ_PENDING) x_care = ~(m_irq_unknown & m_irq_enable);
-      if (r.id == R_ACTIVE && group_mask(r.index) != 0) x_care = group_mask(r.index);
       return;
     end
 
@@ -1040,14 +1037,15 @@ module tb_apb_regs #(
         owner = majority(t.owner_count, ac);
         both = (32'h1 << (`HDFE_IRQ_REFUSE_LSB + a)) | (32'h1 << (`HDFE_IRQ_FLIPREF_LSB + a));
         if (request && !bm[0]) begin
-          // a request without its mode byte, outcome not specified
-          x_err = 2;
-          x_req = -1;
-          x_unknown_if_err = both;
+          x_err = 1;
+          x_req = 0;
+          set_bits[`HDFE_IRQ_REFUSE_LSB+a] = 1;
+          n_refused++;
         end else if (request && cancel) begin
           x_err = 1;
           set_bits[`HDFE_IRQ_REFUSE_LSB+a] = 1;
-          if (flip && owner != 0) m_irq_unknown[`HDFE_IRQ_FLIPREF_LSB+a] = 1;
+          if (flip && owner == 1) set_bits[`HDFE_IRQ_FLIPREF_LSB+a] = 1;
+          else if (flip && owner == 2) m_irq_unknown[`HDFE_IRQ_FLIPREF_LSB+a] = 1;
           n_refused++;
         end else if (request) begin
           if (busy == 2 || (flip && owner == 2)) begin
@@ -1060,17 +1058,12 @@ module tb_apb_regs #(
             refuse_busy = busy == 1 || mode_bad;
             refuse_flip = flip && owner == 1;
             x_err = refuse_busy || refuse_flip;
-            if (refuse_busy && refuse_flip) m_irq_unknown |= both;
-            else if (refuse_busy) set_bits[`HDFE_IRQ_REFUSE_LSB+a] = 1;
-            else if (refuse_flip) set_bits[`HDFE_IRQ_FLIPREF_LSB+a] = 1;
+            if (refuse_busy) set_bits[`HDFE_IRQ_REFUSE_LSB+a] = 1;
+            if (refuse_flip) set_bits[`HDFE_IRQ_FLIPREF_LSB+a] = 1;
             if (refuse_flip) n_flip_refused++;
             x_req = !(refuse_busy || refuse_flip);
             if (x_req == 0) n_refused++;
-            else begin
-              n_req++;
-              m_last_mode[a] = t.data[1:0];
-              m_last_flip[a] = flip;
-            end
+            else n_req++;
           end
         end else if (cancel) begin
           x_cancel_max = 1;
@@ -1153,11 +1146,6 @@ module tb_apb_regs #(
           if (r.id == R_TIME_LO) m_time_hi = tr_times[i][63:32];
         end
       end
-      // outside a pending commit the control word may keep the last request
-      if (!found && r.id == R_COMMIT_CTRL && (rdata & ~32'h13) == 0 &&
-          (rdata == 0 || (rdata[1:0] == m_last_mode[a] && rdata[4] == m_last_flip[a])) &&
-          (tr_cand[first] == 0))
-        found = 1;
       if (!found) begin
         string list;
         list = "";
@@ -1303,7 +1291,7 @@ module tb_apb_regs #(
              m_ccdf[a][i]
              ));
       for (int w = 0; w < 14; w++)
-      if ((act_grp[a*GRP_W+32*w+:32] & group_mask(w)) !== m_active[a][w])
+      if (act_grp[a*GRP_W+32*w+:32] !== m_active[a][w])
         fail($sformatf(
              "act_grp[%0d] word %0d 0x%08h, expected 0x%08h",
              a,
@@ -1699,7 +1687,7 @@ module tb_apb_regs #(
     for (int a = 0; a < NUM_ANT; a++) begin
       wr(ant_addr(a, 4 * `HDFE_GRP_DPD_DELAY2), 32'h1234_5670);
       rd(ant_addr(a, 4 * `HDFE_GRP_DPD_DELAY2), NUM_LUT > 8 ? 32'h1234_5670 : 32'h0);
-      wr(ant_addr(a, 4 * `HDFE_GRP_DPD_DELAY2), `HDFE_DEF_DPD_DELAY);
+      wr(ant_addr(a, 4 * `HDFE_GRP_DPD_DELAY2), group_default(`HDFE_GRP_DPD_DELAY2));
       wr(ant_addr(a, 4 * 14), 32'h1, 1);
       wr(ant_addr(a, 4 * 15), 32'h1, 1);
     end
