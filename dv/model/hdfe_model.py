@@ -739,3 +739,40 @@ def predistorter_delays(num_lut):
     pairs = [(4, 4)]
     choices = [(3, 3), (5, 5), (4, 2), (4, 6), (2, 4), (6, 4), (1, 3), (7, 5), (0, 4), (4, 7), (3, 0)]
     return pairs + choices[:num_lut - 1]
+
+
+LABEL_QUEUE = 4
+
+
+def label_queue(pushes, pops):
+    """Slot labels lost in one antenna's queue.
+
+    pushes holds the cycle in which each start of slot enters the queue
+    (acceptance plus two), pops the cycle in which the same start of slot
+    reaches the tap, in the same order. Returns a flag per start of slot,
+    set when its label is lost, and the (first, last) cycles in which the
+    antenna's label_lost output is high.
+    """
+    lost = [False] * len(pushes)
+    intervals = []
+    events = sorted([(cycle, 1, index) for index, cycle in enumerate(pops)]
+                    + [(cycle, 0, index) for index, cycle in enumerate(pushes)])
+    queued = 0
+    losing = None
+    for cycle, kind, index in events:
+        if kind == 0:
+            popped = any(c == cycle and k == 1 and not lost[i] for c, k, i in events)
+            if losing is not None or queued - popped >= LABEL_QUEUE:
+                lost[index] = True
+                if losing is None:
+                    losing = [cycle + 1, None]
+                losing[1] = index
+            else:
+                queued += 1
+        else:
+            if not lost[index]:
+                queued -= 1
+            if losing is not None and losing[1] == index:
+                intervals.append((losing[0], cycle))
+                losing = None
+    return lost, intervals

@@ -44,9 +44,9 @@ function automatic logic [31:0] ctrl_default(input int word);
       `HDFE_DEF_CFR_CTRL,
       `HDFE_DEF_CLIP_CEIL,
       `HDFE_DEF_DPD_CTRL,
-      `HDFE_DEF_DPD_DELAY,
-      `HDFE_DEF_DPD_DELAY,
-      `HDFE_DEF_DPD_DELAY,
+      NUM_LUT > 8 ? `HDFE_DEF_DPD_DELAY0_LARGE : `HDFE_DEF_DPD_DELAY0_SMALL,
+      NUM_LUT > 8 ? `HDFE_DEF_DPD_DELAY1_LARGE : `HDFE_DEF_DPD_DELAY1_SMALL,
+      `HDFE_DEF_DPD_DELAY2_LARGE,
       `HDFE_DEF_TRIM,
       `HDFE_DEF_OUT_CTRL,
       `HDFE_DEF_OUT_RAMP

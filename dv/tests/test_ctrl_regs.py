@@ -49,7 +49,33 @@ GROUP = [
     ("OVP_THRESH", 0x0000_0000, 0xFFFF_FFFF),
     ("OVP_CTRL", 0x0000_0000, 0x0000_0007),
 ]
+DPD_DELAY0 = 6
 DPD_DELAY2 = 8
+COEF_MAP = 0x180
+COEF_MAP_WORDS = 10
+REG_ADAPT_MARGIN = 0x0810
+ADAPT_MARGIN_DEFAULT = 0x4080_0000
+
+# default coefficient set of doc/interface.rst
+DEFAULT_DELAYS = {
+    "large": [0x7766_5544, 0x7665_5433, 0x3467_5645],
+    "small": [0x3366_5544, 0x5665_4554, 0],
+}
+DEFAULT_COEF_MAP = {
+    "large": [0x3020_1000, 0x0160_5040, 0x4131_2111, 0x3222_1202, 0x0423_1303,
+              0x2515_2414, 0x3626_1635, 0x2818_2717, 0x3929_1938, 0x2B1B_2A1A],
+    "small": [0x3020_1000, 0x0160_5040, 0x0231_2111, 0x1303_2212, 0x2515_2414,
+              0x2717_2616, 0, 0, 0, 0],
+}
+
+IRQ_REFUSED_LSB = 4
+IRQ_FLIP_REFUSED_LSB = 8
+COMMIT_REQUEST = 0x100
+COMMIT_CANCEL = 0x200
+COMMIT_FLIP = 0x10
+MODE_SAMPLE = 2
+ST_PENDING = 0x1
+ST_OWNER = 0x20
 
 GLOBAL_HOLES = [0x0014, 0x0018, 0x001C, 0x002C, 0x0030, 0x0100, 0x03FC, 0x0430, 0x04FC,
                 0x05A0, 0x07FC, 0x0870, 0x0A00, 0x0FFC]
@@ -76,9 +102,13 @@ class Script:
         self.lines.append(text)
 
 
+def build_of(params):
+    return "large" if params["NUM_LUT"] > 8 else "small"
+
+
 def group_default(params, word):
-    if word == DPD_DELAY2 and params["NUM_LUT"] <= 8:
-        return 0
+    if DPD_DELAY0 <= word <= DPD_DELAY2:
+        return DEFAULT_DELAYS[build_of(params)][word - DPD_DELAY0]
     return GROUP[word][1]
 
 
@@ -96,6 +126,7 @@ def irq_mask(params):
 
 def check_defaults(script, params):
     script.r(REG_ID, ID_VALUE)
+    script.r(REG_ADAPT_MARGIN, ADAPT_MARGIN_DEFAULT)
     script.r(REG_BUILD, build_word(params))
     script.r(REG_SOFT_RESET, 0)
     script.r(REG_TIME_HI, 0)
@@ -107,7 +138,9 @@ def check_defaults(script, params):
             value = group_default(params, word)
             script.r(ant_reg(ant, SHADOW + 4 * word), value)
             script.r(ant_reg(ant, ACTIVE + 4 * word), value)
-        script.r(ant_reg(ant, COMMIT_CTRL), 0, 0x13)
+        script.r(ant_reg(ant, COMMIT_CTRL), 0)
+        for word, value in enumerate(DEFAULT_COEF_MAP[build_of(params)]):
+            script.r(ant_reg(ant, COEF_MAP + 4 * word), value)
         script.r(ant_reg(ant, COMMIT_STATUS), 0)
         script.r(ant_reg(ant, EPOCH), 0)
         script.r(ant_reg(ant, ADAPT_CTRL), 0, 0x1)
@@ -116,6 +149,8 @@ def check_defaults(script, params):
         script.r(ant_reg(ant, METER_LEN), METER_LEN_DEFAULT)
 
 
+@pytest.mark.xfail(strict=True, reason="the default coefficient set, ADAPT_MARGIN 4.0 and COMMIT_CTRL read as zero "
+                   "are not in the RTL yet")
 def test_reset_values(sim):
     params = sim.params
     script = Script()
@@ -124,10 +159,11 @@ def test_reset_values(sim):
 
     # everything writable moved away from its default, then a hardware reset
     for ant in range(params["NUM_ANT"]):
-        for word, (_, default, mask) in enumerate(GROUP):
-            script.w(ant_reg(ant, SHADOW + 4 * word), ~default & mask)
+        for word, (_, _, mask) in enumerate(GROUP):
+            script.w(ant_reg(ant, SHADOW + 4 * word), ~group_default(params, word) & mask)
         script.w(ant_reg(ant, TAG_LO), 0x1234_5678)
         script.w(ant_reg(ant, COMMIT_CTRL), 0x102)
+        script.w(ant_reg(ant, COEF_MAP), 0x0102_0304)
         script.w(ant_reg(ant, ADAPT_CTRL), 1)
         script.w(ant_reg(ant, METER_LEN), 0x1234)
         for offset in CCDF_THRESH:
@@ -142,6 +178,8 @@ def test_reset_values(sim):
     assert result.passed, result.summary()
 
 
+@pytest.mark.xfail(strict=True, reason="the settings group still stores the bits that it does not list, and the "
+                   "default coefficient set is not in the RTL yet")
 def test_access_rules(sim):
     params = sim.params
     num_ant = params["NUM_ANT"]
@@ -177,8 +215,8 @@ def test_access_rules(sim):
                 script.r(addr, 0)
                 script.r(ant_reg(ant, ACTIVE + 4 * word), 0)
             else:
-                script.r(addr, pattern, mask)
-            script.w(addr, default)
+                script.r(addr, pattern & mask)
+            script.w(addr, group_default(params, word))
         script.w(ant_reg(ant, TAG_LO), 0xDEAD_BEEF ^ ant)
         script.w(ant_reg(ant, TAG_HI), 0x0BAD_F00D ^ ant)
         script.r(ant_reg(ant, TAG_LO), 0xDEAD_BEEF ^ ant)
@@ -256,6 +294,68 @@ def test_access_rules(sim):
     script.r(REG_IRQ_ENABLE, 0)
     script.r(REG_IRQ_STATUS, 0, 0x0000_FFFF)
     result = sim.run(script=script.lines, plusargs=["+RUN=0"], dac=False)
+    assert result.passed, result.summary()
+
+
+@pytest.mark.xfail(strict=True, reason="a COMMIT_CTRL request without byte 0 is taken as a tag request and "
+                   "rejected instead of refused with pslverr")
+@pytest.mark.parametrize("which", ["first", "last"])
+def test_commit_ctrl_cases(sim, which):
+    """COMMIT_CTRL reads, a request without byte 0, byte 0 alone, and a request refused for two reasons."""
+    ant = 0 if which == "first" else sim.params["NUM_ANT"] - 1
+    ctrl = ant_reg(ant, COMMIT_CTRL)
+    status = ant_reg(ant, COMMIT_STATUS)
+    refused = 1 << (IRQ_REFUSED_LSB + ant)
+    flip_refused = 1 << (IRQ_FLIP_REFUSED_LSB + ant)
+    script = Script()
+    # the forced token of the power-up reset has left before the first request
+    script.op("wait 2000")
+    script.op(f"stream {ant} 0")
+    script.r(ctrl, 0)
+
+    # pending, then landed: the read follows the pending request only
+    script.w(ctrl, COMMIT_REQUEST | COMMIT_FLIP | MODE_SAMPLE)
+    script.r(ctrl, COMMIT_FLIP | MODE_SAMPLE)
+    script.op(f"step {ant} 1")
+    script.op("wait 8")
+    script.r(status, 0, ST_PENDING)
+    script.r(ctrl, 0)
+    script.op(f"stream {ant} 1")
+    script.op(f"apb_poll 0x{status:04x} 0 3 6000")
+    script.r(ctrl, 0)
+
+    # a request without byte 0 is refused and changes nothing
+    script.op(f"stream {ant} 0")
+    script.w(REG_IRQ_STATUS, 0xFFFF_FFFF)
+    script.w(ctrl, COMMIT_REQUEST | MODE_SAMPLE, err=1, strb=0x2)
+    script.r(REG_IRQ_STATUS, refused, 0x0000_FFFF)
+    script.r(status, 0, ST_PENDING)
+    script.r(ctrl, 0)
+    script.r(ant_reg(ant, EPOCH), 1)
+
+    # byte 0 alone changes nothing, and a cancel needs byte 1 only
+    script.w(ctrl, COMMIT_FLIP | MODE_SAMPLE, strb=0x1)
+    script.r(status, 0, ST_PENDING)
+    script.r(ctrl, 0)
+    script.w(ctrl, COMMIT_REQUEST | MODE_SAMPLE)
+    script.r(status, ST_PENDING, ST_PENDING)
+    script.w(ctrl, COMMIT_CANCEL, strb=0x2)
+    script.r(status, 0, ST_PENDING)
+    script.r(ctrl, 0)
+    script.r(REG_IRQ_STATUS, refused, 0x0000_FFFF)
+
+    # the engine owns the banks: a flip request with mode 3 sets both bits in one cycle
+    script.w(ant_reg(ant, ADAPT_CTRL), 1)
+    script.op(f"apb_poll 0x{status:04x} 0x{ST_OWNER:x} 0x{ST_OWNER:x} 2000")
+    script.w(REG_IRQ_STATUS, 0xFFFF_FFFF)
+    script.w(ctrl, COMMIT_REQUEST | COMMIT_FLIP | 3, err=1)
+    script.r(REG_IRQ_STATUS, refused | flip_refused, 0x0000_FFFF)
+    script.w(REG_IRQ_STATUS, 0xFFFF_FFFF)
+    script.w(ctrl, COMMIT_REQUEST | COMMIT_CANCEL | COMMIT_FLIP | MODE_SAMPLE, err=1)
+    script.r(REG_IRQ_STATUS, refused | flip_refused, 0x0000_FFFF)
+    script.r(status, ST_OWNER, ST_OWNER | ST_PENDING)
+    script.r(ant_reg(ant, EPOCH), 1)
+    result = sim.run(script=script.lines, dac=False)
     assert result.passed, result.summary()
 
 
