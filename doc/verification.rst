@@ -179,6 +179,26 @@ Top-level tests
    * - ``test_loop_targets.py``
      - the closed loop against ``numpy.linalg.lstsq`` and the builder's
        LUT contents against the model
+   * - ``test_path_reset_placed.py``
+     - a path reset that the engine sees in the first cycle of the
+       evaluation (phase 6), and one cycle before, on and after the
+       builder's flip request, each followed by a clean iteration
+   * - ``test_eng_coef_status.py``
+     - a path reset on every cycle of the coefficient writes (small build)
+       or at their edges and middle (large build), and an engine reset at
+       the edges and the middle, each followed by a read of the coefficient
+       region and its status word through the window
+   * - ``test_obs_label_loss.py``
+     - slot strobes one symbol apart, as a burst of six and for 4,000
+       samples: the loss event and status bit, the discard of the running
+       capture with reason 7, no capture finishing while labels are lost,
+       and the label queue against its model
+   * - ``test_dir_lut_port.py``
+     - one-beat LUT writes to the idle bank while a flip lands and the path
+       is reset a cycle or a few after it, in 32 rounds that move the
+       landing against the writes. A beat answered OKAY is written and a
+       refused one is not, and the actuator's checker sees no write to the
+       bank it reads
 
 Directed transmit-path tests
 ----------------------------
@@ -240,6 +260,15 @@ are read back over the window where the specification allows a read.
 
 An APB read takes three cycles with its wait state, so the last test
 bounds the change to a window of four cycles instead of one cycle.
+
+Phases that bus polling cannot hit are reached through monitors that
+``dv/tb/hdfe_tb_engmon.sv`` binds into the controller, the LUT builder and
+the solver. They only time the stimulus. Before the first step the bench
+measures how many cycles a ``SOFT_RESET`` write takes to reach the engine,
+and a later reset is placed from the same event of the previous run (the
+alignment length, the last LUT's first write to the flip request, or the
+solve start to the first coefficient write). The outcome is checked at the
+registers and the window only.
 
 Mutants
 -------
