@@ -23,15 +23,52 @@ DEFAULT_GROUP = [
     0x0000_0000,
     0x0000_7FFF,
     0x4000_0001,
-    0x4444_4444,
-    0x4444_4444,
-    0x4444_4444,
+    0x7766_5544,
+    0x7665_5433,
+    0x3467_5645,
     0x0000_4000,
     0x0000_0001,
     0x0000_0040,
     0x0000_0000,
     0x0000_0000,
 ] + [0] * (GROUP_WORDS - GROUP_MAPPED)
+
+# the default coefficient set sets the delays per build
+DEFAULT_DELAYS = {
+    "large": [0x7766_5544, 0x7665_5433, 0x3467_5645],
+    "small": [0x3366_5544, 0x5665_4554, 0],
+}
+
+# bits of each group word that are stored, the others read zero
+GROUP_KEEP = [
+    0x0000_FFFF,
+    0x0000_FF03,
+    0x0000_FFFF,
+    0x0000_FF03,
+    0x0000_FFFF,
+    0xFFFF_0001,
+    0x7777_7777,
+    0x7777_7777,
+    0x7777_7777,
+    0xFFFF_FFFF,
+    0x0000_0001,
+    0x0000_FFFF,
+    0xFFFF_FFFF,
+    0x0000_0007,
+] + [0] * (GROUP_WORDS - GROUP_MAPPED)
+
+
+def default_group(build="large"):
+    group = list(DEFAULT_GROUP)
+    group[DPD_DELAY0:DPD_DELAY2 + 1] = DEFAULT_DELAYS[build]
+    return group
+
+
+def stored(build, word, value):
+    """The value a group word holds after a write of value."""
+    if build == "small" and word == DPD_DELAY2:
+        return 0
+    return value & GROUP_KEEP[word]
 
 BUILDS = {
     "large": {"NUM_ANT": 4, "NUM_LUT": 12, "NUM_COEF": 40, "NUM_LANES": 64},
@@ -184,10 +221,10 @@ FIELD_WORDS = {
 }
 
 
-def make_group(**fields):
-    group = list(DEFAULT_GROUP)
+def make_group(build="large", **fields):
+    group = default_group(build)
     for name, value in fields.items():
-        group[FIELD_WORDS[name]] = value & 0xFFFFFFFF
+        group[FIELD_WORDS[name]] = stored(build, FIELD_WORDS[name], value)
     return group
 
 

@@ -39,10 +39,7 @@ class Scenario:
         self.folder = pathlib.Path(folder)
         self.folder.mkdir(parents=True, exist_ok=True)
         self.lines = []
-        self.shadow = [list(regs.DEFAULT_GROUP) for _ in range(self.num_ant)]
-        if self.build == "small":
-            for group in self.shadow:
-                group[regs.DPD_DELAY2] = 0
+        self.shadow = [regs.default_group(build) for _ in range(self.num_ant)]
         self.requests = [[] for _ in range(self.num_ant)]
         self.resets = [[] for _ in range(self.num_ant)]
         self.files = 0
@@ -75,9 +72,7 @@ class Scenario:
             word = regs.FIELD_WORDS[name]
             value &= 0xFFFFFFFF
             self.line(f"apb_w 0x{regs.shadow_reg(antenna, word):04x} 0x{value:08x}")
-            if self.build == "small" and word == regs.DPD_DELAY2:
-                value = 0
-            self.shadow[antenna][word] = value
+            self.shadow[antenna][word] = regs.stored(self.build, word, value)
 
     def request(self, antenna, mode, flip=False, tag=None):
         if tag is not None:

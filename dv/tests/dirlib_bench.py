@@ -63,13 +63,13 @@ class Segment:
 
 
 class Antenna:
-    def __init__(self, number, words, tuser):
+    def __init__(self, number, words, tuser, build):
         self.number = number
         self.words = np.asarray(words, dtype=np.int64)
         self.tuser = np.asarray(tuser, dtype=bool)
         self.count = 0
-        self.shadow = list(regs.DEFAULT_GROUP)
-        self.active = list(regs.DEFAULT_GROUP)
+        self.shadow = regs.default_group(build)
+        self.active = regs.default_group(build)
         self.bank = 0
         self.epoch = 0
         self.segments = [Segment(0, self.active, 0)]
@@ -105,12 +105,7 @@ class Bench:
         for number in range(self.num_ant):
             words = ofdm.random_words(num_samples, seed=seed * 10 + number, rms=rms)
             tuser = (np.arange(num_samples) % 64) == 0
-            ant = Antenna(number, words, tuser)
-            if self.build == "small":
-                ant.shadow[regs.DPD_DELAY2] = 0
-                ant.active[regs.DPD_DELAY2] = 0
-                ant.segments[0].group[regs.DPD_DELAY2] = 0
-            self.ants.append(ant)
+            self.ants.append(Antenna(number, words, tuser, self.build))
         for number in range(self.num_ant):
             self.line(f"gap {number} {gap}")
             self.line(f"bp {number} {backpressure}")
@@ -174,9 +169,7 @@ class Bench:
         for name, value in fields.items():
             word = regs.FIELD_WORDS[name]
             self.apb_w(regs.shadow_reg(number, word), value)
-            if self.build == "small" and word == regs.DPD_DELAY2:
-                value = 0
-            ant.shadow[word] = value & 0xFFFFFFFF
+            ant.shadow[word] = regs.stored(self.build, word, value)
 
     def request(self, number, mode=regs.MODE_SAMPLE, flip=False, tag=None):
         """Commit request; mode 2 lands on the next accepted sample."""

@@ -172,9 +172,7 @@ def test_labels_across_held_slot_edge(sim, hdfe_build, cause):
     commits = [event for event in result.events("apb_w")
                if int(event.fields[0], 16) == regs.ant_reg(0, regs.ANT_COMMIT_CTRL)]
     landing = commits[0].accepted[0]
-    group = regs.make_group(out_ctrl=0)
-    if hdfe_build == "small":
-        group[regs.DPD_DELAY2] = 0
+    group = regs.make_group(hdfe_build, out_ctrl=0)
     model = hm.TxPath(sim.params["NUM_LUT"]).run(words[:len(times)], tuser[:len(times)], [hm.Commit(landing, group)])
     x_model = hm.join_words(*model.cap_x) & 0xFFFFFFFF
 

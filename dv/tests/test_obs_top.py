@@ -141,10 +141,7 @@ def landing(event, ant, mode, accepted, tag=None):
 
 
 def group(build, predistort):
-    words = regs.make_group(out_ctrl=0, dpd_ctrl=DPD_ON if predistort else regs.DEFAULT_GROUP[regs.DPD_CTRL])
-    if build == "small":
-        words[regs.DPD_DELAY2] = 0
-    return words
+    return regs.make_group(build, out_ctrl=0, dpd_ctrl=DPD_ON if predistort else regs.DEFAULT_GROUP[regs.DPD_CTRL])
 
 
 def run_checked(sim, **kwargs):

@@ -224,7 +224,7 @@ def test_dr4_soft_reset_in_flight(sim, latency, depth):
     writes = run.soft_reset_writes(result)
     assert len(writes) == 2, result.summary()
     problems = [] if result.passed else [result.summary()]
-    found, later, _ = segment_check(path_run, 0, latency, writes[0], writes[1], regs.DEFAULT_GROUP, 0)
+    found, later, _ = segment_check(path_run, 0, latency, writes[0], writes[1], regs.default_group(sim.build), 0)
     problems += found
 
     # the forced token keeps the output muted, so only the second commit unmutes

@@ -102,9 +102,7 @@ def test_shut_antenna_not_observed(sim, hdfe_build):
     # antenna 0 against the model, shutdown included
     commits = [event for event in result.events("apb_w")
                if int(event.fields[0], 16) == regs.ant_reg(0, regs.ANT_COMMIT_CTRL)]
-    group = regs.make_group(out_ctrl=0, ovp_thresh=FULL_POWER // 2, ovp_ctrl=2)
-    if hdfe_build == "small":
-        group[regs.DPD_DELAY2] = 0
+    group = regs.make_group(hdfe_build, out_ctrl=0, ovp_thresh=FULL_POWER // 2, ovp_ctrl=2)
     path = hm.TxPath(sim.params["NUM_LUT"])
     model = path.run(words[0], tuser, [hm.Commit(commits[0].accepted[0], group)])
     latency = mrun.spec_latency()
