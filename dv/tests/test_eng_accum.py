@@ -15,7 +15,8 @@ from test_eng_align import (
 # the plan's accumulation budget of the large build, spread over its passes
 BUDGET_PER_PASS = 214_000 / 13
 BUDGET_MARGIN = 1.02
-ALIGN_BUDGET = 30_000
+# alignment length of doc/alignment.rst, 49,443 cycles from start to done, and the hand-over
+ALIGN_BUDGET = 49_443 + 64
 REQUIREMENT_LARGE = 210_000
 PASS_SAMPLES = 16_256
 # no tolerance is documented for the matrix, so the fit solved from it may lose
