@@ -314,6 +314,10 @@
 `define HDFE_MAT_ADDR_W      11
 `define HDFE_COEF_WORDS      64
 `define HDFE_MAT_ENTRY_W     64
+`define HDFE_WIN_COEF_STATUS 24'h3021f8
+`define HDFE_COEF_STATUS     63
+`define HDFE_COEF_SEQ_W      16
+`define HDFE_COEF_VALID_BIT  16
 `define HDFE_FP_W            32
 `define HDFE_Z_W             18
 `define HDFE_Z_FRAC          15
@@ -373,7 +377,7 @@
 `define HDFE_LIM_SAT_W       16
 `define HDFE_DEF_ADAPT_MU    32'h0000_4000
 `define HDFE_DEF_ADAPT_DELTA 32'h3586_37bd
-`define HDFE_DEF_ADAPT_PIVOT 32'h3727_c5ac
+`define HDFE_DEF_ADAPT_PIVOT 32'h3649_539c
 `define HDFE_DEF_ADAPT_MARGIN 32'h3fa0_0000
 `define HDFE_DEF_ADAPT_CEIL  32'h3dcc_cccd
 `define HDFE_DEF_ADAPT_LIMITS 32'h0040_0043
