@@ -55,6 +55,29 @@ module hdfe_adapt_regs #(
       (((1 << `HDFE_LIM_COUNT_W) - 1) << `HDFE_LIM_REFUSE_LSB) |
       (((1 << `HDFE_LIM_COUNT_W) - 1) << `HDFE_LIM_ROLLBK_LSB);
   localparam [DATA_W-1:0] MAP_MASK = 32'h7f7f_7f7f;
+  localparam [MAP_WORDS*DATA_W-1:0] MAP_LARGE = {
+    {(6 * DATA_W) {1'b0}},
+    `HDFE_DEF_COEF_MAP9_LARGE,
+    `HDFE_DEF_COEF_MAP8_LARGE,
+    `HDFE_DEF_COEF_MAP7_LARGE,
+    `HDFE_DEF_COEF_MAP6_LARGE,
+    `HDFE_DEF_COEF_MAP5_LARGE,
+    `HDFE_DEF_COEF_MAP4_LARGE,
+    `HDFE_DEF_COEF_MAP3_LARGE,
+    `HDFE_DEF_COEF_MAP2_LARGE,
+    `HDFE_DEF_COEF_MAP1_LARGE,
+    `HDFE_DEF_COEF_MAP0_LARGE
+  };
+  localparam [MAP_WORDS*DATA_W-1:0] MAP_SMALL = {
+    {(10 * DATA_W) {1'b0}},
+    `HDFE_DEF_COEF_MAP5_SMALL,
+    `HDFE_DEF_COEF_MAP4_SMALL,
+    `HDFE_DEF_COEF_MAP3_SMALL,
+    `HDFE_DEF_COEF_MAP2_SMALL,
+    `HDFE_DEF_COEF_MAP1_SMALL,
+    `HDFE_DEF_COEF_MAP0_SMALL
+  };
+  localparam [MAP_WORDS*DATA_W-1:0] MAP_RESET = (NUM_COEF > 24) ? MAP_LARGE : MAP_SMALL;
 
   // access decode
   wire ant_space = reg_addr[15:12] == 4'h1;
@@ -172,7 +195,7 @@ module hdfe_adapt_regs #(
 
           always @(posedge clk) begin
             if (!rst_n) begin
-              map_reg <= {DATA_W{1'b0}};
+              map_reg <= MAP_RESET[word*DATA_W+:DATA_W];
             end else if (hit && !eng_owner[ant] && !busy_ant[ant]) begin
               map_reg <= merge(map_reg, reg_wdata, reg_wmask, MAP_MASK);
             end

@@ -90,7 +90,11 @@ module hdfe_apb_regs #(
 
   // the small build has no LUTs 8 to 11, so DPD_DELAY2 is not stored
   localparam HAS_DELAY2 = NUM_LUT > 8;
-  localparam [DATA_W-1:0] DEF_DELAY2 = HAS_DELAY2 ? `HDFE_DEF_DPD_DELAY : {DATA_W{1'b0}};
+  localparam [DATA_W-1:0] DEF_DELAY0 = HAS_DELAY2 ? `HDFE_DEF_DPD_DELAY0_LARGE :
+      `HDFE_DEF_DPD_DELAY0_SMALL;
+  localparam [DATA_W-1:0] DEF_DELAY1 = HAS_DELAY2 ? `HDFE_DEF_DPD_DELAY1_LARGE :
+      `HDFE_DEF_DPD_DELAY1_SMALL;
+  localparam [DATA_W-1:0] DEF_DELAY2 = HAS_DELAY2 ? `HDFE_DEF_DPD_DELAY2_LARGE : {DATA_W{1'b0}};
   localparam [GRP_USED_W-1:0] GRP_RESET = {
     `HDFE_DEF_OVP_CTRL,
     `HDFE_DEF_OVP_THRESH,
@@ -98,8 +102,8 @@ module hdfe_apb_regs #(
     `HDFE_DEF_OUT_CTRL,
     `HDFE_DEF_TRIM,
     DEF_DELAY2,
-    `HDFE_DEF_DPD_DELAY,
-    `HDFE_DEF_DPD_DELAY,
+    DEF_DELAY1,
+    DEF_DELAY0,
     `HDFE_DEF_DPD_CTRL,
     `HDFE_DEF_CLIP_CEIL,
     `HDFE_DEF_CFR_CTRL,

@@ -33,8 +33,14 @@ module hdfe_dpd_basis #(
   localparam integer ENVELOPE_LSB = 4;
   localparam integer MARKS = CENTRE_PAIR + 3;
   localparam [`HDFE_APB_DATA_W-1:0] CTRL_DEFAULT = `HDFE_DEF_DPD_CTRL;
-  localparam [`HDFE_APB_DATA_W-1:0] DELAY_WORD_DEFAULT = `HDFE_DEF_DPD_DELAY;
-  localparam [DELAY_BYTE_W-1:0] DELAY_DEFAULT = DELAY_WORD_DEFAULT[DELAY_BYTE_W-1:0];
+  localparam [3*`HDFE_APB_DATA_W-1:0] DELAY_LARGE = {
+    `HDFE_DEF_DPD_DELAY2_LARGE, `HDFE_DEF_DPD_DELAY1_LARGE, `HDFE_DEF_DPD_DELAY0_LARGE
+  };
+  localparam [3*`HDFE_APB_DATA_W-1:0] DELAY_SMALL = {
+    {`HDFE_APB_DATA_W{1'b0}}, `HDFE_DEF_DPD_DELAY1_SMALL, `HDFE_DEF_DPD_DELAY0_SMALL
+  };
+  localparam [3*`HDFE_APB_DATA_W-1:0] DELAY_WORDS = (NUM_LUT > 8) ? DELAY_LARGE : DELAY_SMALL;
+  localparam [NUM_LUT*DELAY_BYTE_W-1:0] DELAY_DEFAULT = DELAY_WORDS[NUM_LUT*DELAY_BYTE_W-1:0];
   localparam [`HDFE_DPD_SCALE_W-1:0] SCALE_DEFAULT =
       CTRL_DEFAULT[`HDFE_DPD_SCALE_LSB+:`HDFE_DPD_SCALE_W];
 
@@ -236,7 +242,7 @@ module hdfe_dpd_basis #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      delay_reg <= {NUM_LUT{DELAY_DEFAULT}};
+      delay_reg <= DELAY_DEFAULT;
     end else if (adv) begin
       delay_reg <= delay_use;
     end

@@ -149,8 +149,6 @@ def check_defaults(script, params):
         script.r(ant_reg(ant, METER_LEN), METER_LEN_DEFAULT)
 
 
-@pytest.mark.xfail(strict=True, reason="the default coefficient set, ADAPT_MARGIN 4.0 and COMMIT_CTRL read as zero "
-                   "are not in the RTL yet")
 def test_reset_values(sim):
     params = sim.params
     script = Script()
@@ -178,8 +176,6 @@ def test_reset_values(sim):
     assert result.passed, result.summary()
 
 
-@pytest.mark.xfail(strict=True, reason="the settings group still stores the bits that it does not list, and the "
-                   "default coefficient set is not in the RTL yet")
 def test_access_rules(sim):
     params = sim.params
     num_ant = params["NUM_ANT"]
@@ -297,8 +293,6 @@ def test_access_rules(sim):
     assert result.passed, result.summary()
 
 
-@pytest.mark.xfail(strict=True, reason="a COMMIT_CTRL request without byte 0 is taken as a tag request and "
-                   "rejected instead of refused with pslverr")
 @pytest.mark.parametrize("which", ["first", "last"])
 def test_commit_ctrl_cases(sim, which):
     """COMMIT_CTRL reads, a request without byte 0, byte 0 alone, and a request refused for two reasons."""

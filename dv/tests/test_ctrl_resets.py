@@ -1,7 +1,6 @@
 import pytest
 
 
-@pytest.mark.xfail(strict=True, reason="the default DPD_DELAY words are not in the RTL yet")
 @pytest.mark.parametrize("which", ["first", "last"])
 def test_hardware_reset(sim, which):
     ant = 0 if which == "first" else sim.params["NUM_ANT"] - 1

@@ -57,7 +57,6 @@ def adapt_sim(hdfe_build):
     return build(hdfe_build)
 
 
-@pytest.mark.xfail(strict=True, reason="ADAPT_MARGIN 4.0 and the default coefficient tables are not in the RTL yet")
 @pytest.mark.parametrize("seed", SEEDS)
 def test_adapt_unit(adapt_sim, seed):
     plusargs = [f"+seed={seed}", "+RUNS=80", "+ALIGN_FAIL_PCT=15", f"+REFUSE_PCT={20 * seed}"]

@@ -62,8 +62,6 @@ def simulator(request):
     return request.param, build(request.param)
 
 
-@pytest.mark.xfail(strict=True, reason="the default DPD_DELAY words, the unlisted settings-group bits and the "
-                   "COMMIT_CTRL cases of doc/interface.rst are not in the RTL yet")
 @pytest.mark.parametrize("test,seed,extra", [
     (test, seed, extra) for test, seeds, extra in RUNS for seed in seeds
 ])
