@@ -62,15 +62,16 @@ An aborted run changes no iteration state and no adaptation status
 register other than ``ENG_ABORTS``. A run that is aborted in its
 evaluation leaves the antenna in state 2, so the next finished capture of
 the antenna is evaluated against the same e0, and ``ADAPT_ERR`` keeps its
-value. A path soft reset that is asserted in the cycle in which the
-builder requests its flip, or in the cycle before, aborts the run, so the
+value. A path soft reset that is asserted in the cycle before the builder
+would request its flip aborts the builder before the request, so none is
+made. A path soft reset asserted in the cycle of the request aborts the
+run, but the commit engine still takes the request. The request carries
+the epoch from before the reset, so it is refused, with the flip-refused
+bit, on the first sample accepted after the release. In both cases the
 antenna stays in state 0 and neither ``ADAPT_ITER`` nor ``ADAPT_STALE``
-counts. The commit engine still takes the request, but the request
-carries the epoch from before the reset, so it is refused, with the
-flip-refused bit, on the first sample accepted after the release. A path
-soft reset asserted later, while the flip is pending, drops the flip as
-refused in the cycle of the assertion, after the run has ended, so
-``ADAPT_ITER`` has counted, the antenna returns to state 0 and
+counts. A path soft reset asserted later, while the flip is pending, drops
+the flip as refused in the cycle of the assertion, after the run has
+ended, so ``ADAPT_ITER`` has counted, the antenna returns to state 0 and
 ``ADAPT_STALE`` counts.
 
 Cycles are counted from the cycle after the capture's last sample is

@@ -480,7 +480,7 @@ module hdfe_lut_builder #(
     for (slot = 0; slot < NUM_ANT; slot = slot + 1) begin : g_ant
       wire slot_moved = (epoch[slot*32+:32] != tag_epoch_reg) | (act_bank[slot] != tag_bank_reg);
       assign m_lut_req_valid[slot] = asking & (ant_reg == slot) & rst_n & ~abort & ~slot_moved;
-      assign flip_req[slot] = flip_req_reg & (ant_reg == slot);
+      assign flip_req[slot] = flip_req_reg & (ant_reg == slot) & rst_n & ~abort;
     end
   endgenerate
 
@@ -489,7 +489,7 @@ module hdfe_lut_builder #(
   assign m_lut_req_wdata = buf_rd_data;
   assign flip_epoch      = tag_epoch_reg;
   assign flip_bank       = tag_bank_reg;
-  assign done            = done_reg;
+  assign done            = done_reg & rst_n & ~abort;
   assign built           = built_reg;
   assign stale           = stale_reg;
   assign saturated       = saturated_reg;
