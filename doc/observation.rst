@@ -148,6 +148,7 @@ A capture of antenna a starts in cycle c when all of these hold in cycle c:
 * the schedule is armed on antenna a and a is eligible,
 * a downlink symbol starts at the tap of a,
 * ``tok_busy`` of a is low,
+* ``label_lost`` of a is low,
 * no bus write to the capture buffer is in progress (the two cycles after a
   write that is not refused is accepted).
 

@@ -112,7 +112,8 @@ module hdfe_obs_capture #(
   wire write_pending;
   wire start_now;
 
-  assign start_now = rst_n & armed & sym_dl & ~sel_tok_busy & ~write_pending & ~processing;
+  assign start_now = rst_n & armed & sym_dl & ~sel_tok_busy & ~write_pending & ~processing &
+      ~sel_lost;
 
   // tap and stream, one stage
   reg [ BEAT_W-1:0] x_reg;

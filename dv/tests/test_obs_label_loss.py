@@ -71,7 +71,6 @@ def model_losses(result, tuser):
     return lost[0], found[0][1], found[1][1]
 
 
-@pytest.mark.xfail(strict=True, reason="the slot label loss of doc/observation.rst is not in the RTL yet")
 def test_label_loss(sim, hdfe_build):
     """Strobes closer than the label queue allows are flagged, discard the running capture and never finish one."""
     words = ofdm.random_words(COUNT, seed=71, rms=0.25)
