@@ -133,6 +133,7 @@ module tb_apb_regs #(
   logic [31:0] cap_done_count;
   logic [31:0] cap_discard_count;
   logic ev_cap_done;
+  logic ev_label_lost;
   logic ev_cap_discard;
   logic [31:0] eng_reg_rdata;
   logic eng_reg_mapped;
@@ -215,6 +216,7 @@ module tb_apb_regs #(
       .counters           (counters),
       .obs_ctrl           (obs_ctrl),
       .obs_single         (obs_single),
+      .ev_label_lost      (ev_label_lost),
       .obs_settle         (obs_settle),
       .tdd_slots          (tdd_slots),
       .tdd_t0             (tdd_t0),
@@ -279,8 +281,9 @@ module tb_apb_regs #(
       `HDFE_GRP_CFR1_CTRL, `HDFE_GRP_CFR2_CTRL: return `HDFE_DEF_CFR_CTRL;
       `HDFE_GRP_CLIP_CEIL: return `HDFE_DEF_CLIP_CEIL;
       `HDFE_GRP_DPD_CTRL: return `HDFE_DEF_DPD_CTRL;
-      `HDFE_GRP_DPD_DELAY0, `HDFE_GRP_DPD_DELAY1: return `HDFE_DEF_DPD_DELAY;
-      `HDFE_GRP_DPD_DELAY2: return NUM_LUT > 8 ? `HDFE_DEF_DPD_DELAY : 32'h0;
+      `HDFE_GRP_DPD_DELAY0: return NUM_LUT > 8 ? `HDFE_DEF_DPD_DELAY0_LARGE : `HDFE_DEF_DPD_DELAY0_SMALL;
+      `HDFE_GRP_DPD_DELAY1: return NUM_LUT > 8 ? `HDFE_DEF_DPD_DELAY1_LARGE : `HDFE_DEF_DPD_DELAY1_SMALL;
+      `HDFE_GRP_DPD_DELAY2: return NUM_LUT > 8 ? `HDFE_DEF_DPD_DELAY2_LARGE : 32'h0;
       `HDFE_GRP_TRIM: return `HDFE_DEF_TRIM;
       `HDFE_GRP_OUT_CTRL: return `HDFE_DEF_OUT_CTRL;
       `HDFE_GRP_OUT_RAMP: return `HDFE_DEF_OUT_RAMP;
@@ -292,7 +295,7 @@ module tb_apb_regs #(
 
   function automatic logic [31:0] irq_valid_mask();
     logic [31:0] mask;
-    mask = 32'h3f00_0000;
+    mask = 32'h7f00_0000;
     for (int a = 0; a < NUM_ANT; a++) mask |= 32'h0011_1111 << a;
     return mask;
   endfunction
@@ -313,8 +316,9 @@ module tb_apb_regs #(
     r.reset = reset;
     r.beyond = 0;
     // unlisted bits of a writable register read back as stored or as zero,
-    // the specification says zero only for the interrupt registers
-    r.care = access == A_RW && id != R_IRQ_ENABLE && mask != 0 ? mask : 32'hffff_ffff;
+    // the specification says zero only for the interrupt registers and the
+    // settings group
+    r.care = access == A_RW && id != R_IRQ_ENABLE && id != R_SHADOW && mask != 0 ? mask : 32'hffff_ffff;
     if (id == R_OBS_CTRL) r.care = 32'h7;
     return r;
   endfunction
@@ -581,6 +585,7 @@ module tb_apb_regs #(
     ev_meter = '0;
     ev_cap_done = 0;
     ev_cap_discard = 0;
+    ev_label_lost = 0;
     ev_engine = '0;
     time_count = time_count + 1;
     if ($urandom_range(999) == 0)
@@ -637,6 +642,7 @@ module tb_apb_regs #(
       if (bits[`HDFE_IRQ_LANDED_LSB+a]) ev_landed[a] = 1;
     end
     if (bits[`HDFE_IRQ_CAP_DONE]) ev_cap_done = 1;
+    if (bits[`HDFE_IRQ_LABEL_OVF]) ev_label_lost = 1;
     if (bits[`HDFE_IRQ_CAP_DISCARD]) ev_cap_discard = 1;
     for (int e = 0; e < 4; e++) if (bits[`HDFE_IRQ_ADAPT_HALT+e]) ev_engine[e] = 1;
   endtask
@@ -689,6 +695,7 @@ module tb_apb_regs #(
     ev_meter = '0;
     ev_cap_done = 0;
     ev_cap_discard = 0;
+    ev_label_lost = 0;
     ev_engine = '0;
     c_done = '0;
   endtask
@@ -701,6 +708,7 @@ module tb_apb_regs #(
   logic [31:0] m_irq_unknown;
   logic [31:0] m_time_hi;
   logic [31:0] m_obs_ctrl;
+  logic m_label_lost;
   logic [31:0] m_obs_settle;
   logic [31:0] m_tdd_ctrl;
   logic [63:0] m_tdd_t0;
@@ -712,8 +720,6 @@ module tb_apb_regs #(
   logic [31:0] m_obs_ant[NUM_ANT];
   logic [31:0] m_meter_len[NUM_ANT];
   logic [31:0] m_ccdf[NUM_ANT][`HDFE_CCDF_BINS];
-  logic [1:0] m_last_mode[NUM_ANT];
-  logic m_last_flip[NUM_ANT];
 
   task automatic model_reset();
     m_soft = 0;
@@ -722,6 +728,7 @@ module tb_apb_regs #(
     m_irq_unknown = 0;
     m_time_hi = 0;
     m_obs_ctrl = 0;
+    m_label_lost = 0;
     m_obs_settle = 0;
     m_tdd_ctrl = 0;
     m_tdd_t0 = 0;
@@ -736,8 +743,6 @@ module tb_apb_regs #(
       m_obs_ant[a] = 0;
       m_meter_len[a] = `HDFE_DEF_METER_LEN;
       for (int i = 0; i < `HDFE_CCDF_BINS; i++) m_ccdf[a][i] = 0;
-      m_last_mode[a] = 0;
-      m_last_flip[a] = 0;
     end
   endtask
 
@@ -758,7 +763,7 @@ module tb_apb_regs #(
       R_IRQ_PENDING: return m_irq_status & m_irq_enable;
       R_OBS_CTRL: return m_obs_ctrl;
       R_OBS_SETTLE: return m_obs_settle;
-      R_OBS_STATUS: return obs_status;
+      R_OBS_STATUS: return obs_status | (32'(m_label_lost) << `HDFE_OBS_ST_LOST_BIT);
       R_CAP_TAG: return cap_tag;
       R_CAP_TIME_LO: return cap_time[31:0];
       R_CAP_TIME_HI: return cap_time[63:32];
@@ -914,6 +919,7 @@ module tb_apb_regs #(
     bits[`HDFE_IRQ_CAP_DONE] = ev_cap_done;
     bits[`HDFE_IRQ_CAP_DISCARD] = ev_cap_discard;
     bits[`HDFE_IRQ_ADAPT_HALT+:4] = ev_engine;
+    bits[`HDFE_IRQ_LABEL_OVF] = ev_label_lost;
     return bits;
   endfunction
 
@@ -983,7 +989,6 @@ module tb_apb_regs #(
       x_care = r.care;
       if (r.id == R_IRQ_STATUS) x_care = ~m_irq_unknown;
       if (r.id == R_IRQ_PENDING) x_care = ~(m_irq_unknown & m_irq_enable);
-      if (r.id == R_ACTIVE && group_mask(r.index) != 0) x_care = group_mask(r.index);
       return;
     end
 
@@ -1042,14 +1047,15 @@ module tb_apb_regs #(
         owner = majority(t.owner_count, ac);
         both = (32'h1 << (`HDFE_IRQ_REFUSE_LSB + a)) | (32'h1 << (`HDFE_IRQ_FLIPREF_LSB + a));
         if (request && !bm[0]) begin
-          // a request without its mode byte, outcome not specified
-          x_err = 2;
-          x_req = -1;
-          x_unknown_if_err = both;
+          x_err = 1;
+          x_req = 0;
+          set_bits[`HDFE_IRQ_REFUSE_LSB+a] = 1;
+          n_refused++;
         end else if (request && cancel) begin
           x_err = 1;
           set_bits[`HDFE_IRQ_REFUSE_LSB+a] = 1;
-          if (flip && owner != 0) m_irq_unknown[`HDFE_IRQ_FLIPREF_LSB+a] = 1;
+          if (flip && owner == 1) set_bits[`HDFE_IRQ_FLIPREF_LSB+a] = 1;
+          else if (flip && owner == 2) m_irq_unknown[`HDFE_IRQ_FLIPREF_LSB+a] = 1;
           n_refused++;
         end else if (request) begin
           if (busy == 2 || (flip && owner == 2)) begin
@@ -1062,17 +1068,12 @@ module tb_apb_regs #(
             refuse_busy = busy == 1 || mode_bad;
             refuse_flip = flip && owner == 1;
             x_err = refuse_busy || refuse_flip;
-            if (refuse_busy && refuse_flip) m_irq_unknown |= both;
-            else if (refuse_busy) set_bits[`HDFE_IRQ_REFUSE_LSB+a] = 1;
-            else if (refuse_flip) set_bits[`HDFE_IRQ_FLIPREF_LSB+a] = 1;
+            if (refuse_busy) set_bits[`HDFE_IRQ_REFUSE_LSB+a] = 1;
+            if (refuse_flip) set_bits[`HDFE_IRQ_FLIPREF_LSB+a] = 1;
             if (refuse_flip) n_flip_refused++;
             x_req = !(refuse_busy || refuse_flip);
             if (x_req == 0) n_refused++;
-            else begin
-              n_req++;
-              m_last_mode[a] = t.data[1:0];
-              m_last_flip[a] = flip;
-            end
+            else n_req++;
           end
         end else if (cancel) begin
           x_cancel_max = 1;
@@ -1098,6 +1099,7 @@ module tb_apb_regs #(
       R_OBS_CTRL: begin
         m_obs_ctrl = (m_obs_ctrl & keep) | put;
         x_single   = bm[0] && t.data[`HDFE_OBS_SINGLE_BIT];
+        if (bm[0] && t.data[`HDFE_OBS_LOST_CLEAR_BIT]) m_label_lost = 0;
       end
       R_OBS_SETTLE: m_obs_settle = (m_obs_settle & keep) | put;
       R_TDD_CTRL: m_tdd_ctrl = (m_tdd_ctrl & keep) | put;
@@ -1155,11 +1157,6 @@ module tb_apb_regs #(
           if (r.id == R_TIME_LO) m_time_hi = tr_times[i][63:32];
         end
       end
-      // outside a pending commit the control word may keep the last request
-      if (!found && r.id == R_COMMIT_CTRL && (rdata & ~32'h13) == 0 &&
-          (rdata == 0 || (rdata[1:0] == m_last_mode[a] && rdata[4] == m_last_flip[a])) &&
-          (tr_cand[first] == 0))
-        found = 1;
       if (!found) begin
         string list;
         list = "";
@@ -1305,7 +1302,7 @@ module tb_apb_regs #(
              m_ccdf[a][i]
              ));
       for (int w = 0; w < 14; w++)
-      if ((act_grp[a*GRP_W+32*w+:32] & group_mask(w)) !== m_active[a][w])
+      if (act_grp[a*GRP_W+32*w+:32] !== m_active[a][w])
         fail($sformatf(
              "act_grp[%0d] word %0d 0x%08h, expected 0x%08h",
              a,
@@ -1461,6 +1458,7 @@ module tb_apb_regs #(
       if ((events & clear_bits) != 0) n_irq_race++;
       m_irq_unknown &= ~(clear_bits | events | set_bits);
       m_irq_status = ((m_irq_status & ~clear_bits) | events | set_bits) & irq_valid_mask();
+      if (events[`HDFE_IRQ_LABEL_OVF]) m_label_lost = 1;
 
       // the active group takes the shadow group on a landing
       for (int a = 0; a < NUM_ANT; a++)
@@ -1701,7 +1699,7 @@ module tb_apb_regs #(
     for (int a = 0; a < NUM_ANT; a++) begin
       wr(ant_addr(a, 4 * `HDFE_GRP_DPD_DELAY2), 32'h1234_5670);
       rd(ant_addr(a, 4 * `HDFE_GRP_DPD_DELAY2), NUM_LUT > 8 ? 32'h1234_5670 : 32'h0);
-      wr(ant_addr(a, 4 * `HDFE_GRP_DPD_DELAY2), `HDFE_DEF_DPD_DELAY);
+      wr(ant_addr(a, 4 * `HDFE_GRP_DPD_DELAY2), group_default(`HDFE_GRP_DPD_DELAY2));
       wr(ant_addr(a, 4 * 14), 32'h1, 1);
       wr(ant_addr(a, 4 * 15), 32'h1, 1);
     end
