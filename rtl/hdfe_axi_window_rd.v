@@ -235,12 +235,16 @@ module hdfe_axi_window_rd #(
       beat_valid_reg <= 1'b0;
       last_target_reg <= {NUM_TGT{1'b0}};
       rvalid_reg <= 1'b0;
+      rresp_reg <= `HDFE_AXI_RESP_OKAY;
+      rlast_reg <= 1'b0;
     end else begin
       hold_valid_reg <= hold_valid_next;
       burst_valid_reg <= burst_valid_next;
       beat_valid_reg <= beat_valid_next;
       last_target_reg <= last_target_next;
       rvalid_reg <= rvalid_next;
+      rresp_reg <= rresp_next;
+      rlast_reg <= rlast_next;
     end
   end
 
@@ -256,8 +260,6 @@ module hdfe_axi_window_rd #(
     burst_bad_reg <= burst_bad_next;
     beat_target_reg <= beat_target_next;
     beat_addr_reg <= beat_addr_next;
-    rresp_reg <= rresp_next;
-    rlast_reg <= rlast_next;
     rid_reg <= rid_next;
   end
 

@@ -281,6 +281,7 @@ module hdfe_axi_window_wr #(
       last_target_reg <= {NUM_TGT{1'b0}};
       worst_reg <= `HDFE_AXI_RESP_OKAY;
       bvalid_reg <= 1'b0;
+      bresp_reg <= `HDFE_AXI_RESP_OKAY;
     end else begin
       hold_valid_reg <= hold_valid_next;
       burst_valid_reg <= burst_valid_next;
@@ -288,6 +289,7 @@ module hdfe_axi_window_wr #(
       last_target_reg <= last_target_next;
       worst_reg <= worst_next;
       bvalid_reg <= bvalid_next;
+      bresp_reg <= bresp_next;
     end
   end
 
@@ -305,7 +307,6 @@ module hdfe_axi_window_wr #(
     beat_addr_reg <= beat_addr_next;
     beat_wdata_reg <= beat_wdata_next;
     beat_wen_reg <= beat_wen_next;
-    bresp_reg <= bresp_next;
     bid_reg <= bid_next;
   end
 
