@@ -31,7 +31,7 @@ SYN_UNITS ?= hdfe_ne_accum hdfe_solver hdfe_lut_builder hdfe_align hdfe_dpd_actu
   hdfe_axi_window hdfe_obs_capture hdfe_obs_sched hdfe_tx_output hdfe_apb_regs \
   hdfe_commit_engine hdfe_tx_ingress
 
-.PHONY: all lint lint-large lint-small test elab synth mutants papr aclr regs ci clean
+.PHONY: all lint lint-large lint-small test elab synth pnr mutants papr aclr regs ci clean
 
 all: lint test elab
 
@@ -72,10 +72,82 @@ synth-%:
 	  HDFE_MACROS="$(SYN_MACROS)" FLOW_HOME=$(FLOW_HOME) \
 	  sta -no_init -no_splash -exit $(SYN_DIR)/src/syn/sta.tcl > $(SYN_DIR)/log/$*_sta.log 2>&1
 
+# Layouts run on their own copy of the sources like synthesis. A layout is
+# named by its unit, or by unit.size for a reduced parameter set.
+PNR_DIR    ?= $(BUILD)/pnr
+PNR_WORK   := $(abspath $(PNR_DIR)/work)
+PNR_JOBS   ?= 3
+PNR_LIMIT  ?= 150m
+PNR_LAYOUTS ?= hdfe_tx_ingress hdfe_commit_engine hdfe_obs_sched hdfe_adapt_ctrl \
+  hdfe_axi_window hdfe_hb_interp
+
+pnr_unit = $(word 1,$(subst ., ,$1))
+pnr_size = $(or $(word 2,$(subst ., ,$1)),large)
+
+pnr:
+	rm -rf $(PNR_DIR)/src
+	mkdir -p $(PNR_DIR)/src
+	cp -r rtl syn $(PNR_DIR)/src/
+	-$(MAKE) -k -j $(PNR_JOBS) $(addprefix pnr-,$(PNR_LAYOUTS))
+	set -o pipefail; python3 syn/pnr_report.py $(PNR_WORK) $(PNR_LAYOUTS) | tee $(PNR_DIR)/summary.txt
+
+pnr-%:
+	mkdir -p $(PNR_DIR)/log
+	rm -rf $(PNR_WORK)/*/asap7/$(call pnr_unit,$*)/$(call pnr_size,$*)
+	timeout $(PNR_LIMIT) $(MAKE) -j 1 -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath $(PNR_DIR)/src/syn/config.mk) \
+	  HDFE_UNIT=$(call pnr_unit,$*) HDFE_SIZE=$(call pnr_size,$*) FLOW_VARIANT=$(call pnr_size,$*) \
+	  NUM_CORES=1 WORK_HOME=$(PNR_WORK) > $(PNR_DIR)/log/$*.log 2>&1
+	HDFE_RESULTS=$(PNR_WORK)/results/asap7/$(call pnr_unit,$*)/$(call pnr_size,$*) \
+	  HDFE_REPORTS=$(PNR_WORK)/reports/asap7/$(call pnr_unit,$*)/$(call pnr_size,$*) \
+	  HDFE_MACROS="$(SYN_MACROS)" FLOW_HOME=$(FLOW_HOME) \
+	  openroad -no_init -no_splash -exit $(PNR_DIR)/src/syn/pnr_sta.tcl > $(PNR_DIR)/log/$*_sta.log 2>&1
+
+# gate-level test of the top at the smallest parameter set
+GATE_DIR    ?= $(BUILD)/gate
+GATE_WORK   := $(abspath $(GATE_DIR)/work)
+GATE_LIMIT  ?= 150m
+GATE_SIZES  := -Phdfe_gate_tb.NUM_ANT=1 -Phdfe_gate_tb.NUM_LUT=8 -Phdfe_gate_tb.NUM_COEF=24 \
+  -Phdfe_gate_tb.NUM_LANES=4
+GATE_NETLIST = $(GATE_WORK)/results/asap7/hdfe_top/gate/1_2_yosys.v
+CELL_MODELS  = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gate-synth:
+	rm -rf $(GATE_DIR)/src $(GATE_WORK)
+	mkdir -p $(GATE_DIR)/src
+	cp -r rtl syn $(GATE_DIR)/src/
+	timeout $(GATE_LIMIT) $(MAKE) -j 1 -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath $(GATE_DIR)/src/syn/config.mk) \
+	  HDFE_UNIT=hdfe_top HDFE_SIZE=gate FLOW_VARIANT=gate WORK_HOME=$(GATE_WORK) synth > $(GATE_DIR)/synth.log 2>&1
+
+# The same testbench runs on the RTL and on the netlist, and both traces of
+# every output must match.
+gate:
+	test -f $(GATE_NETLIST)
+	mkdir -p $(GATE_DIR)/rtl $(GATE_DIR)/net
+	iverilog -g2005 -DSYNTHESIS -DHDFE_GATE_RTL -Irtl/include -s hdfe_gate_tb $(GATE_SIZES) \
+	  -o $(GATE_DIR)/rtl/sim.vvp dv/gate/hdfe_gate_tb.v dv/gate/hdfe_gate_macros.v $(RTL_SRC)
+	iverilog -g2005 -Irtl/include -s hdfe_gate_tb $(GATE_SIZES) -o $(GATE_DIR)/net/sim.vvp \
+	  dv/gate/hdfe_gate_tb.v dv/gate/hdfe_gate_macros.v $(GATE_NETLIST) $(CELL_MODELS)
+	cd $(GATE_DIR)/rtl && vvp -n sim.vvp | tee sim.log | grep '^PASS'
+	cd $(GATE_DIR)/net && vvp -n sim.vvp | tee sim.log | grep '^PASS'
+	cmp $(GATE_DIR)/rtl/trace.txt $(GATE_DIR)/net/trace.txt
+
+# reset from X of the unit netlists that make pnr synthesized
+gate-units: $(addprefix gate-unit-,$(PNR_LAYOUTS))
+
+gate-unit-%:
+	mkdir -p $(GATE_DIR)/unit
+	python3 dv/gate/unit_reset_tb.py $(PNR_WORK)/results/asap7/$(call pnr_unit,$*)/$(call pnr_size,$*)/1_2_yosys.v \
+	  $(call pnr_unit,$*) $(GATE_DIR)/unit/$*_tb.v
+	iverilog -g2005 -s hdfe_unit_reset_tb -o $(GATE_DIR)/unit/$*.vvp $(GATE_DIR)/unit/$*_tb.v \
+	  $(PNR_WORK)/results/asap7/$(call pnr_unit,$*)/$(call pnr_size,$*)/1_2_yosys.v $(CELL_MODELS) \
+	  dv/gate/hdfe_gate_macros.v
+	vvp -n $(GATE_DIR)/unit/$*.vvp | tee $(GATE_DIR)/unit/$*.log | grep '^PASS'
+
 mutants:
 	python3 dv/mutants/run_mutants.py
 
-.PHONY: equiv
+.PHONY: equiv gate gate-synth gate-units
 equiv:
 	python3 dv/formal/equiv/run_equiv.py
 

@@ -5,8 +5,13 @@ HDFE_ROOT ?= $(abspath $(dir $(DESIGN_CONFIG))..)
 # design, hdfe_top or one unit
 HDFE_UNIT ?= hdfe_top
 
-# large-build sizes, each passed to the units that take it
-HDFE_SIZES := NUM_ANT=4 NUM_LUT=12 NUM_COEF=40 NUM_LANES=64
+# build sizes, each passed to the units that take it
+HDFE_SIZE ?= large
+HDFE_SIZES_large := NUM_ANT=4 NUM_LUT=12 NUM_COEF=40 NUM_LANES=64
+HDFE_SIZES_small := NUM_ANT=2 NUM_LUT=8 NUM_COEF=24 NUM_LANES=32
+# smallest set the RTL accepts with every unit present, for the gate-level test
+HDFE_SIZES_gate  := NUM_ANT=1 NUM_LUT=8 NUM_COEF=24 NUM_LANES=4
+HDFE_SIZES := $(HDFE_SIZES_$(HDFE_SIZE))
 HDFE_UNIT_SIZES := $(foreach size,$(HDFE_SIZES),$(if $(shell grep -lE \
   'parameter +(integer +)?$(word 1,$(subst =, ,$(size)))\b' $(HDFE_ROOT)/rtl/$(HDFE_UNIT).v),$(subst =, ,$(size))))
 
@@ -31,8 +36,9 @@ HDFE_HIER := $(filter $(HDFE_HIER_UNITS),$(HDFE_UNIT))
 export SYNTH_HIERARCHICAL = $(if $(HDFE_HIER),1,0)
 
 # The frontend builds one module per distinct instance body, so ABC maps the
-# accumulator's 68 lanes and 80 basis multipliers once each.
-HDFE_SHARED_UNITS := hdfe_ne_accum
+# accumulator's 68 lanes and 80 basis multipliers once each, and the top's
+# repeated units likewise.
+HDFE_SHARED_UNITS := hdfe_ne_accum hdfe_top
 
 export SYNTH_SLANG_ARGS = $(if $(filter $(HDFE_SHARED_UNITS),$(HDFE_UNIT)),--disable-instance-caching=false)
 
@@ -43,10 +49,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc $(if $(HDFE_HIER),-nofsm)
 export ADDER_MAP_FILE     =
 
-# The actuator is mapped with ABC's area script, which needs 2.3 times less
-# time per lane than the speed script. A lane keeps 1.3 ns of slack either
+# The actuator and the top are mapped with ABC's area script, which needs
+# 2.3 times less time per lane than the speed script. A lane keeps 1.3 ns of slack either
 # way, but comes out about 1.4 times larger.
-HDFE_ABC_AREA_UNITS := hdfe_dpd_actuator
+HDFE_ABC_AREA_UNITS := hdfe_dpd_actuator hdfe_top
 export ABC_AREA = $(if $(filter $(HDFE_ABC_AREA_UNITS),$(HDFE_UNIT)),1,0)
 
 # The clip's square-root table is a 512 x 29 case statement, which Yosys

@@ -7,31 +7,43 @@ create_clock -name clk -period $clk_period [get_ports clk]
 
 # bus ports
 # The APB and AXI ports face an interconnect with decode and arbitration
-# between its registers and these pins, so they get 40% of the period.
-set bus_delay [expr {0.4 * $clk_period}]
+# between its registers and these pins, so they get 40% of the period at
+# most. At least a register's fast clock-to-output and a short route lie
+# between them, taken as 5% of the period.
+set bus_delay_max [expr {0.4 * $clk_period}]
+set bus_delay_min [expr {0.05 * $clk_period}]
 
-set_input_delay $bus_delay -clock clk [all_inputs -no_clocks]
-set_output_delay $bus_delay -clock clk [all_outputs]
+set_input_delay -max $bus_delay_max -clock clk [all_inputs -no_clocks]
+set_input_delay -min $bus_delay_min -clock clk [all_inputs -no_clocks]
+set_output_delay -max $bus_delay_max -clock clk [all_outputs]
+set_output_delay -min 0 -clock clk [all_outputs]
 
 # stream and timing ports
 # The sample streams, the reset, the time count and the slot strobe are
 # registered in the neighbouring blocks, so 20% of the period covers their
-# clock-to-output delay and the route.
+# clock-to-output delay and the route. The minimum input delay is that of
+# the bus ports. A zero minimum output delay asks the neighbour's register
+# for no more hold margin than it has against a register of its own.
 # A unit synthesized on its own has only some of these names, so the
 # lists are matched quietly.
-set stream_delay [expr {0.2 * $clk_period}]
+set stream_delay_max [expr {0.2 * $clk_period}]
 
-set_input_delay $stream_delay -clock clk [get_ports -quiet {
+set stream_inputs [get_ports -quiet {
   rst_n
   s_axis_tx_tdata* s_axis_tx_tuser* s_axis_tx_tvalid*
   m_axis_dac_tready*
   s_axis_obs_tdata* s_axis_obs_tvalid
   time_count* slot_strobe
 }]
-set_output_delay $stream_delay -clock clk [get_ports -quiet {
+set stream_outputs [get_ports -quiet {
   s_axis_tx_tready*
   m_axis_dac_tdata* m_axis_dac_tvalid*
   s_axis_obs_tready
   obs_ant_sel* obs_settle
   irq
 }]
+
+set_input_delay -max $stream_delay_max -clock clk $stream_inputs
+set_input_delay -min $bus_delay_min -clock clk $stream_inputs
+set_output_delay -max $stream_delay_max -clock clk $stream_outputs
+set_output_delay -min 0 -clock clk $stream_outputs
