@@ -72,7 +72,11 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION = 40
+# The AXI window's memory ports give it 3,170 pins, more than the edge of a
+# core at 40% holds, so its core is made larger.
+HDFE_CORE_UTIL_hdfe_axi_window := 25
+
+export CORE_UTILIZATION = $(or $(HDFE_CORE_UTIL_$(HDFE_UNIT)),40)
 export PLACE_DENSITY    = 0.5
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*

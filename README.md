@@ -72,6 +72,22 @@ OpenSTA. Verilator, slang, Yosys, SymbiYosys, eqy, OpenSTA and the OpenROAD flow
 platform (for the macro views that `make elab` reads) must be on the
 machine.
 
+`make pnr` runs outside CI. It lays out each unit in `PNR_LAYOUTS` with
+the OpenROAD flow from the same `syn/config.mk` and `syn/hdfe.sdc`, three
+at a time, and `syn/pnr_sta.tcl` times each routed design at the WC and
+BC corners. A layout is named by its unit, or by unit.small for the
+small-build parameters. `syn/pnr_report.py` then prints one line per
+layout and fails on a missing report, an unrouted net, a router DRC
+violation or negative setup or hold slack at either corner. `make
+gate-units` takes the synthesized netlist of each of these units out of
+reset from X in Icarus and fails when a one-bit, response or select
+output stays unknown. `make gate-synth` synthesizes the top at one
+antenna, 8 LUTs, 24 coefficients and 4 lanes, and `make gate` runs one
+testbench (`dv/gate/hdfe_gate_tb.v`) on that netlist and on the RTL and
+compares the traces of every output. The testbench has run on the RTL
+only, because the top's synthesis has not finished on this machine. These
+targets need OpenROAD and Icarus Verilog.
+
 ## Features that work
 
 - Four-antenna (large) and two-antenna (small) builds of one top, each
