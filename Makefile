@@ -135,10 +135,17 @@ gate:
 # reset from X of the unit netlists that make pnr synthesized
 gate-units: $(addprefix gate-unit-,$(PNR_LAYOUTS))
 
+# Payloads are not reset, because a reset valid, start or request output
+# qualifies each of them, so they may stay unknown after reset.
+GATE_DATA_hdfe_tx_ingress    := m_data m_sb
+GATE_DATA_hdfe_adapt_ctrl    := build_bank build_epoch eng_flip_bank eng_flip_epoch mat_cycles
+GATE_DATA_hdfe_axi_window    := m_tgt_req_addr m_tgt_req_wdata s_axi_bid s_axi_rdata s_axi_rid
+GATE_DATA_hdfe_dpd_lut_lane  := m_real m_imag
+
 gate-unit-%:
 	mkdir -p $(GATE_DIR)/unit
 	python3 dv/gate/unit_reset_tb.py $(PNR_WORK)/results/asap7/$(call pnr_unit,$*)/$(call pnr_size,$*)/1_2_yosys.v \
-	  $(call pnr_unit,$*) $(GATE_DIR)/unit/$*_tb.v
+	  $(call pnr_unit,$*) $(GATE_DIR)/unit/$*_tb.v --data $(GATE_DATA_$(call pnr_unit,$*))
 	iverilog -g2005 -s hdfe_unit_reset_tb -o $(GATE_DIR)/unit/$*.vvp $(GATE_DIR)/unit/$*_tb.v \
 	  $(PNR_WORK)/results/asap7/$(call pnr_unit,$*)/$(call pnr_size,$*)/1_2_yosys.v $(CELL_MODELS) \
 	  dv/gate/hdfe_gate_macros.v

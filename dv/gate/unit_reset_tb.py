@@ -2,9 +2,8 @@
 """Writes an Icarus testbench that takes a unit's netlist out of reset from X.
 
 Every input is held at zero and every port named *rst_n is held low for
-16 cycles. For 32 cycles after reset every one-bit output and every
-response or select output must be known. Wider outputs are listed with
-their state but do not fail the check.
+16 cycles. For 32 cycles after reset every output must be known, except
+the payloads named with --data, whose state is only listed.
 """
 import argparse
 import re
@@ -14,7 +13,6 @@ from pathlib import Path
 RESET_CYCLES = 16
 CHECK_CYCLES = 32
 HALF_PERIOD = 1356
-CONTROL_BUS = re.compile(r"resp|_sel")
 
 
 def ports(netlist, top):
@@ -31,7 +29,7 @@ def ports(netlist, top):
     return found
 
 
-def testbench(top, port_list):
+def testbench(top, port_list, payloads):
     lines = ["`timescale 1ps / 1ps", "", "module hdfe_unit_reset_tb;", ""]
     for direction, width, name in port_list:
         kind = "reg " if direction == "input" else "wire"
@@ -43,7 +41,7 @@ def testbench(top, port_list):
     inputs = [name for direction, _, name in port_list if direction == "input" and name != "clk"]
     resets = [name for name in inputs if name.endswith("rst_n")]
     outputs = [(width, name) for direction, width, name in port_list if direction == "output"]
-    controls = [name for width, name in outputs if width == 1 or CONTROL_BUS.search(name)]
+    controls = [name for width, name in outputs if name not in payloads]
 
     lines += ["  initial begin", "    clk = 1'b0;", f"    forever #{HALF_PERIOD} clk = ~clk;", "  end", ""]
     lines += ["  initial begin", "    errors = 0;"]
@@ -61,7 +59,7 @@ def testbench(top, port_list):
     for width, name in outputs:
         if name not in controls:
             lines.append(f'    $display("data {name} %0s", (^{name} === 1\'bx) ? "unknown" : "known");')
-    lines.append(f'    if (errors == 0) $display("PASS {top}: {len(controls)} control outputs known");')
+    lines.append(f'    if (errors == 0) $display("PASS {top}: {len(controls)} outputs known");')
     lines.append(f'    else $display("FAIL {top}: %0d checks", errors);')
     lines += ["    $finish;", "  end", "", "endmodule", ""]
     return "\n".join(lines)
@@ -72,9 +70,14 @@ def main():
     parser.add_argument("netlist", type=Path)
     parser.add_argument("top")
     parser.add_argument("output", type=Path)
+    parser.add_argument("--data", nargs="*", default=[], help="one-bit payload outputs")
     args = parser.parse_args()
     port_list = ports(args.netlist.read_text(), args.top)
-    args.output.write_text(testbench(args.top, port_list))
+    names = {name for _, _, name in port_list}
+    for name in args.data:
+        if name not in names:
+            sys.exit(f"no port {name} on {args.top}")
+    args.output.write_text(testbench(args.top, port_list, set(args.data)))
 
 
 if __name__ == "__main__":
