@@ -78,8 +78,9 @@ PNR_DIR    ?= $(BUILD)/pnr
 PNR_WORK   := $(abspath $(PNR_DIR)/work)
 PNR_JOBS   ?= 3
 PNR_LIMIT  ?= 150m
+PNR_CORES  ?= 1
 PNR_LAYOUTS ?= hdfe_tx_ingress hdfe_commit_engine hdfe_obs_sched hdfe_adapt_ctrl \
-  hdfe_axi_window hdfe_hb_interp
+  hdfe_axi_window hdfe_dpd_lut_lane hdfe_dpd_mag
 
 pnr_unit = $(word 1,$(subst ., ,$1))
 pnr_size = $(or $(word 2,$(subst ., ,$1)),large)
@@ -96,7 +97,7 @@ pnr-%:
 	rm -rf $(PNR_WORK)/*/asap7/$(call pnr_unit,$*)/$(call pnr_size,$*)
 	timeout $(PNR_LIMIT) $(MAKE) -j 1 -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath $(PNR_DIR)/src/syn/config.mk) \
 	  HDFE_UNIT=$(call pnr_unit,$*) HDFE_SIZE=$(call pnr_size,$*) FLOW_VARIANT=$(call pnr_size,$*) \
-	  NUM_CORES=1 WORK_HOME=$(PNR_WORK) > $(PNR_DIR)/log/$*.log 2>&1
+	  NUM_CORES=$(PNR_CORES) WORK_HOME=$(PNR_WORK) > $(PNR_DIR)/log/$*.log 2>&1
 	HDFE_RESULTS=$(PNR_WORK)/results/asap7/$(call pnr_unit,$*)/$(call pnr_size,$*) \
 	  HDFE_REPORTS=$(PNR_WORK)/reports/asap7/$(call pnr_unit,$*)/$(call pnr_size,$*) \
 	  HDFE_MACROS="$(SYN_MACROS)" FLOW_HOME=$(FLOW_HOME) \
