@@ -80,8 +80,9 @@ small-build parameters. `syn/pnr_report.py` then prints one line per
 layout and fails on a missing report, an unrouted net, a router DRC
 violation or negative setup or hold slack at either corner. `make
 gate-units` takes the synthesized netlist of each of these units out of
-reset from X in Icarus and fails when a one-bit, response or select
-output stays unknown. `make gate-synth` synthesizes the top at one
+reset from X in Icarus and fails when an output stays unknown, except
+the unreset payloads that the Makefile lists with a valid or start output
+qualifying each. `make gate-synth` synthesizes the top at one
 antenna, 8 LUTs, 24 coefficients and 4 lanes, and `make gate` runs one
 testbench (`dv/gate/hdfe_gate_tb.v`) on that netlist and on the RTL and
 compares the traces of every output. The testbench has run on the RTL
