@@ -17,7 +17,8 @@ lint`` runs Verilator and slang on both builds, ``make elab`` reads the
 whole design into Yosys and checks for latches, combinational loops and
 undriven or multiply driven nets, ``make mutants`` runs the mutant
 table, and ``make equiv`` repeats the equivalence proofs of surviving
-mutants. ``make papr`` measures the crest-factor target on the RTL output, and ``make aclr-loop`` the closed-loop targets.
+mutants. ``make coverage`` reports the coverage that ``make test``
+recorded. ``make papr`` measures the crest-factor target on the RTL output, and ``make aclr-loop`` the closed-loop targets.
 
 Testbench
 ---------
@@ -240,6 +241,111 @@ are read back over the window where the specification allows a read.
 
 An APB read takes three cycles with its wait state, so the last test
 bounds the change to a window of four cycles instead of one cycle.
+
+Coverage
+--------
+
+``make test`` builds every top-level and unit bench with Verilator line
+and user coverage (``--coverage-line --coverage-user``, toggle coverage
+off), and every run writes its own data file under
+``build/coverage/data``, one folder per bench. ``dv/coverage/coverage.vlt``
+turns the line counters off in the testbench, the unit benches and the
+checkers, so only the files of ``rtl/hdfe.f`` carry them, while the
+checkers keep their cover points. The instrumented run is the test run,
+so CI runs the suite once. ``make coverage`` (``dv/coverage/report.py``)
+merges the data with ``verilator_coverage``, writes annotated sources to
+``build/coverage/annotated`` and prints the figures of every RTL file,
+the total and the hits of every cover point. It fails when a bench has no
+data, when the total line or branch coverage is below 90%, when a cover
+point was never hit without being listed, or when an exclusion no longer
+matches.
+
+Verilator counts blocks, not source lines. Here a line is one line
+point of Verilator, which is a statement block (the body of an always
+block, a function or a procedural branch) or a case item. A branch is
+one branch point, which is one arm of an ``if`` (the implicit ``else``
+included) or of a ``?:`` operator. Continuous assignments without a
+condition carry no point, so ``hdfe_axi_window.v`` and
+``hdfe_tx_output.v``, which hold only instances and assignments, have no
+figure of their own. A point is counted once over every instance, build
+and bench, and it is hit when any run executed it.
+
+``dv/coverage/exclusions.txt`` lists every exclusion, one a line, with
+its location, text that must appear on that line and the reason. An
+excluded line drops every point on it. The report fails when the text is
+no longer on the line or an excluded point is hit. Files and folders are
+never excluded as a whole. The same file lists the cover points that no
+test reaches, each with its reason, and these are known issues.
+
+Cover points
+~~~~~~~~~~~~
+
+``rtl/check/hdfe_cover_check.sv`` binds the cover points below to the
+commit engine, the overpower detector, the CFR stage, the solver, the
+iteration controller of each antenna and the top. Cover properties are
+reported as module and property name, covergroup bins as covergroup,
+coverpoint or cross, and bin. Hits are counted from the coverage data,
+because ``get_coverage()`` returns 0 in Verilator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - event
+   * - ``commit_landing_cg.kind.<mode>_x_<kind>``
+     - a software commit, settings only (``settings``) or with a LUT bank
+       flip (``bank_flip``), lands on its tag (``tag``), on a symbol start
+       (``symbol``) or on the next accepted sample (``sample``)
+   * - ``hdfe_cover_commit.engine_flip_lands``, ``engine_flip_refused``
+     - an engine flip lands on the next accepted sample, or is refused
+   * - ``hdfe_cover_commit.tag_in_past``
+     - a tag request that is already past or inside the tag lead is
+       rejected
+   * - ``hdfe_cover_commit.time_jump_forward``, ``time_hold``,
+       ``time_jump_backward``
+     - a time-count jump forward, a time count that holds, and a jump
+       backward each reject an armed tag
+   * - ``hdfe_cover_commit.tag_due_behind_forced_token``
+     - a tag comes due while the forced token of a path reset is in
+       flight and is rejected
+   * - ``discard_cg.reason.<reason>``
+     - a capture is discarded for each reason (``epoch``, ``mute``,
+       ``stall``, ``obs_gap``, ``uplink``, ``reset``)
+   * - ``solver_refusal_cg.reason.<reason>``
+     - the solver refuses for each reason (``few``, ``empty``,
+       ``singular``, ``nonfinite``)
+   * - ``halt_cg.reason.<reason>``
+     - adaptation halts for each reason that the ports can reach
+       (``rollbacks``, ``refusals``, ``saturation``, ``ceiling``). Reason
+       5 has no bin, because only engine flips move the bank while the
+       engine owns it
+   * - ``hdfe_cover_iter.rollback``
+     - an evaluation rolls back
+   * - ``hdfe_cover_iter.rollback_refused``, ``rollback_retried_lands``
+     - the undo flip of a rollback is refused, and the retried undo flip
+       lands
+   * - ``hdfe_cover_ovp.commit_on_shutdown_sample``
+     - an overpower shutdown fires on the pair that carries a commit
+       token
+   * - ``hdfe_cover_top.bank_swap_during_capture``
+     - the observed antenna's LUT bank flips while its capture runs
+   * - ``hdfe_cover_cfr.peak_cluster_wider_than_generators``
+     - a peak is found while all eight generators of a stage are busy
+   * - ``hdfe_cover_top.muted_antenna_observed``,
+       ``muted_antenna_skipped``
+     - a capture runs while its antenna is muted, and a capture starts on
+       another antenna while an enabled antenna is muted
+   * - ``hdfe_cover_top.<reset>_reset_then_<bus>``
+     - the hardware reset (``hardware``), a path soft reset (``path``) or
+       the engine soft reset (``engine``) is asserted alone while a stream
+       it stops is valid, and an APB access starts (``apb``) or an AXI
+       address or write channel is valid (``axi``) in the first cycle
+       after it ends
+
+The five corner cases of the requirements are
+``commit_on_shutdown_sample``, ``bank_swap_during_capture``,
+``peak_cluster_wider_than_generators``, ``muted_antenna_observed`` and
+``tag_in_past``.
 
 Mutants
 -------
