@@ -252,7 +252,9 @@ off), and every run writes its own data file under
 turns the line counters off in the testbench, the unit benches and the
 checkers, so only the files of ``rtl/hdfe.f`` carry them, while the
 checkers keep their cover points. The instrumented run is the test run,
-so CI runs the suite once. ``make coverage`` (``dv/coverage/report.py``)
+so CI runs the suite once. ``make test`` sets ``HDFE_COVERAGE=1`` for
+this, and pytest started without it builds plain benches, which the
+mutant runner uses. ``make coverage`` (``dv/coverage/report.py``)
 merges the data with ``verilator_coverage``, writes annotated sources to
 ``build/coverage/annotated`` and prints the figures of every RTL file,
 the total and the hits of every cover point. It fails when a bench has no
@@ -271,9 +273,11 @@ figure of their own. A point is counted once over every instance, build
 and bench, and it is hit when any run executed it.
 
 ``dv/coverage/exclusions.txt`` lists every exclusion, one a line, with
-its location, text that must appear on that line and the reason. An
-excluded line drops every point on it. The report fails when the text is
-no longer on the line or an excluded point is hit. Files and folders are
+its location, text that must appear on its first line and the reason. A
+location is a line or a range of lines, and it can name one kind of
+point on the line (``else``, for example), otherwise every point there is
+excluded. The report fails when the text is no longer there, when an
+exclusion names no point or when an excluded point is hit. Files and folders are
 never excluded as a whole. The same file lists the cover points that no
 test reaches, each with its reason, and these are known issues.
 

@@ -26,8 +26,13 @@ def benches():
 
 
 def read_exclusions(problems):
-    """Excluded lines as {(file, line): reason} and expected cover misses as {name: reason}."""
-    lines, points = {}, {}
+    """Excluded points and expected cover misses.
+
+    A location is file:line or file:first-last, optionally followed by the
+    kind of point (if, else, case, cond_then and so on). Points map
+    (file, line, kind or "*") to the number of their line in the file.
+    """
+    points, misses = {}, {}
     for number, raw in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         if not raw.strip() or raw.startswith("#"):
             continue
@@ -35,17 +40,21 @@ def read_exclusions(problems):
         if len(fields) != 3 or not fields[2]:
             problems.append(f"{EXCLUSIONS.name}:{number}: expected three fields with a reason")
             continue
-        where, text, reason = fields
+        where, text, _ = fields
         if where == "cover":
-            points[text] = reason
+            misses[text] = number
             continue
-        path, _, line = where.rpartition(":")
-        source = (ROOT / path).read_text().splitlines() if (ROOT / path).is_file() else []
-        if not line.isdigit() or not 0 < int(line) <= len(source) or text not in source[int(line) - 1]:
+        match = re.fullmatch(r"(\S+):(\d+)(?:-(\d+))?(?:\s+(\w+))?", where)
+        path = match.group(1) if match else ""
+        source = (ROOT / path).read_text().splitlines() if path and (ROOT / path).is_file() else []
+        first = int(match.group(2)) if match else 0
+        last = int(match.group(3) or first) if match else 0
+        if not 0 < first <= last <= len(source) or text not in source[first - 1]:
             problems.append(f"{EXCLUSIONS.name}:{number}: {where} does not hold '{text}'")
             continue
-        lines[(path, int(line))] = reason
-    return lines, points
+        for line in range(first, last + 1):
+            points[(path, line, match.group(4) or "*")] = number
+    return points, misses
 
 
 def merge(files):
@@ -125,11 +134,12 @@ def main():
     for name in sorted(info):
         hit = {"line": 0, "branch": 0}
         count_all = {"line": 0, "branch": 0}
-        for (line, _, kind, _), count in info[name].items():
-            if (name, line) in excluded:
-                used.add((name, line))
+        for (line, _, kind, comment), count in info[name].items():
+            entry = excluded.get((name, line, comment), excluded.get((name, line, "*")))
+            if entry is not None:
+                used.add(entry)
                 if count:
-                    problems.append(f"{name}:{line} is excluded but hit {count} times")
+                    problems.append(f"{name}:{line} {comment} is excluded but hit {count} times")
                 continue
             count_all[kind] += 1
             hit[kind] += count > 0
@@ -137,11 +147,11 @@ def main():
         total = [total[0] + line_hit, total[1] + line_all, total[2] + branch_hit, total[3] + branch_all]
         print(f"{Path(name).stem:32} {line_hit:6}/{line_all:<5} {percent(line_hit, line_all):5.1f}% "
               f"{branch_hit:5}/{branch_all:<5} {percent(branch_hit, branch_all):5.1f}%")
-    for name, line in sorted(set(excluded) - used):
-        problems.append(f"exclusion {name}:{line} names a line without a coverage point")
+    for entry in sorted(set(excluded.values()) - used):
+        problems.append(f"{EXCLUSIONS.name}:{entry} names no coverage point")
     line_pct, branch_pct = percent(total[0], total[1]), percent(total[2], total[3])
     print(f"{'total':32} {total[0]:6}/{total[1]:<5} {line_pct:5.1f}% {total[2]:5}/{total[3]:<5} {branch_pct:5.1f}%")
-    print(f"{len(excluded)} lines excluded, data from {len(files)} runs of {len(found)} benches")
+    print(f"{len(used)} exclusions, data from {len(files)} runs of {len(found)} benches")
     if line_pct < TARGET:
         problems.append(f"line coverage {line_pct:.1f}% is below {TARGET}%")
     if branch_pct < TARGET:
