@@ -26,6 +26,14 @@ COVER_CHECK = "rtl/check/hdfe_cover_check.sv"
 BENCH_NAMES = {}
 
 
+def coverage_flags(line=True):
+    return hdfe_sim.coverage_flags(line)
+
+
+def coverage_plusargs(name):
+    return getattr(hdfe_sim, "coverage_plusargs", lambda name: [])(name)
+
+
 def bench_name(sources):
     for source in sources:
         parts = Path(source).parts
@@ -52,7 +60,7 @@ def digest(command, sources):
     return value.hexdigest()
 
 
-def build(obj, top, sources, options=(), what=None):
+def build(obj, top, sources, options=(), what=None, line_coverage=True):
     """Binary of a unit bench, built into obj unless it is current.
 
     The build holds a lock beside obj, so tests on several workers wait for
@@ -66,7 +74,7 @@ def build(obj, top, sources, options=(), what=None):
     obj = Path(obj)
     binary = obj / top
     command = VERILATOR + [f"-I{INCLUDE}", "--top-module", top, "--Mdir", str(obj), "-o", top]
-    command += hdfe_sim.coverage_flags() + list(options) + [str(ROOT / source) for source in sources]
+    command += coverage_flags(line_coverage) + list(options) + [str(ROOT / source) for source in sources]
     stamp = Path(f"{obj}.stamp")
     wanted = digest(command, sources)
     obj.parent.mkdir(parents=True, exist_ok=True)
