@@ -74,19 +74,16 @@ ENG = {
 DEFAULTS = {
     "ADAPT_MU": 0x0000_4000,
     "ADAPT_DELTA": 0x3586_37BD,
-    "ADAPT_PIVOT": 0x3727_C5AC,
-    "ADAPT_MARGIN": 0x3FA0_0000,
+    "ADAPT_PIVOT": 0x3649_539C,
+    "ADAPT_MARGIN": 0x4080_0000,
     "ADAPT_CEIL": 0x3DCC_CCCD,
     "ADAPT_LIMITS": 0x0040_0043,
     "ADAPT_MIN_E": 0x3F80_0000,
     "ADAPT_MIN_N": 0x0000_2000,
 }
 
-# the default pivot fraction (1e-5) refuses 256-QAM captures with the 40-coefficient table, whose
-# smallest scaled pivots lie between 1.5e-6 and 9e-6, so the loop runs at 1e-7; the error power of
-# a converged loop wanders by more than the default margin of 1.25 near the alignment floor, so
-# the loop rolls back on a rise of 6 dB (4.0), as the floating-point model does
-LOOP_ENGINE = {"ADAPT_PIVOT": 0x33D6_BF95, "ADAPT_MARGIN": 0x4080_0000}
+# documented reset values that the register file does not give yet, written before every loop run
+PENDING_RESETS = {"ADAPT_MARGIN": 0x4080_0000}
 
 IRQ_FLIP_REFUSED = 8
 IRQ_HALT = 1 << 26
@@ -148,6 +145,7 @@ class LoopRun:
     tables_b: bool = False
     dac_files: bool = False
     retry: int = 2
+    tables: bool = True
 
     def __post_init__(self):
         self.folder = Path(self.folder).resolve()
@@ -163,18 +161,20 @@ class LoopRun:
         return SETUP_CYCLES + STEP_CYCLES[self.build] * (len(self.steps) + min(self.retry, 1) * 2)
 
     def setup_lines(self):
+        """Register writes before adaptation starts: the engine settings a run changes from reset.
+
+        The coefficient tables and delays reset to the documented default set,
+        which is the model's, so they are written only when tables is set.
+        """
         lines = []
         words = self.table.map_words()
         delays = self.table.delay_words()
-        for ant in self.ants:
+        for ant in self.ants if self.tables else []:
             for word in range(-(-self.table.num_coef // 4)):
                 lines.append((regs.ant_reg(ant, 0x180 + 4 * word), words[word]))
             for index, word in enumerate(delays[:2 if self.build == "small" else 3]):
                 lines.append((regs.shadow_reg(ant, regs.DPD_DELAY0 + index), word))
-        values = dict(DEFAULTS)
-        values.update(LOOP_ENGINE)
-        values.update(self.engine)
-        for name, value in values.items():
+        for name, value in (PENDING_RESETS | self.engine).items():
             lines.append((ENG[name], value))
         return lines
 
@@ -300,7 +300,8 @@ class LoopResult:
         """Registers logged under label, by name (per-antenna offsets and global addresses)."""
         found = {}
         for event in self.sim.events("eng_reg"):
-            if event.fields[0] != label:
+            # the last line of a stopped run can be cut short
+            if len(event.fields) < 4 or event.fields[0] != label:
                 continue
             address = int(event.fields[1], 16)
             value = int(event.fields[2], 16)
@@ -516,22 +517,22 @@ def build_ants(build):
     return list(range(hdfe_sim.BUILDS[build]["NUM_ANT"]))
 
 
-def target_loop(build, folder=None, iterations=ITERATIONS, ants=None):
+def target_loop(build, folder=None, iterations=ITERATIONS, ants=None, engine=None, tables=True):
     """Five adaptation iterations per antenna, every antenna with its own PA, all of them by default."""
     ants = build_ants(build) if ants is None else list(ants)
     pa = {ant: model_loop.ANTENNA_PA[ant] for ant in ants if ant}
-    # one capture before the first update is evaluated is not needed: every capture after a landing
-    # evaluates it and updates again, so iterations + 1 captures per antenna
-    # a refused capture is taken again, and then goes to the next antenna of the round robin, so two
-    # spare steps for each other antenna keep five updates per antenna
-    steps = [Step() for _ in range((iterations + 1) * len(ants) + 2 * (len(ants) - 1))]
+    # every capture after a landing evaluates it and updates again, so iterations captures per antenna
+    # make the updates, and one more step evaluates the first antenna's last update and gives the DAC
+    # beats after the other antennas' last landings; a refused capture is taken again but goes to the
+    # next antenna of the round robin, so a run with a refusal leaves some antenna short of its updates
+    steps = [Step() for _ in range(iterations * len(ants) + 1)]
     name = f"target_{build}" + ("" if ants == build_ants(build) else "_" + "".join(map(str, ants)))
     folder = folder or OUT_DIR / name
-    return LoopRun(folder, build, ants, steps, pa=pa, dac_files=True)
+    return LoopRun(folder, build, ants, steps, pa=pa, dac_files=True, engine=dict(engine or {}), tables=tables)
 
 
-def target_run(build, folder=None, iterations=ITERATIONS, runner=None, ants=None):
-    run = target_loop(build, folder, iterations, ants)
+def target_run(build, folder=None, iterations=ITERATIONS, runner=None, ants=None, engine=None, tables=True):
+    run = target_loop(build, folder, iterations, ants, engine, tables)
     # about two minutes of simulation a step
     return run.run(runner, timeout=max(3600, 300 * len(run.steps)))
 
@@ -588,20 +589,33 @@ def main():
     parser.add_argument("--build", choices=["large", "small", "both"], default="both")
     parser.add_argument("--iterations", type=int, default=ITERATIONS)
     parser.add_argument("--ants", help="antennas to adapt, for example 0 or 01; every antenna of the build by default")
+    parser.add_argument("--set", action="append", default=[], metavar="NAME=VALUE",
+                        help="write an engine register before adaptation starts, for example ADAPT_MARGIN=0x40800000")
+    parser.add_argument("--reset-tables", action="store_true",
+                        help="leave the coefficient tables and delays at their reset values")
+    parser.add_argument("--unfinished", action="store_true",
+                        help="report on the files of a run that was stopped, without running the simulation")
     args = parser.parse_args()
+    engine = {name: int(value, 0) for name, value in (item.split("=") for item in args.set)}
     builds = ["large", "small"] if args.build == "both" else [args.build]
     failed = False
     table = []
     for build in builds:
         ants = None if args.ants is None else [int(ant) for ant in args.ants if int(ant) in build_ants(build)]
-        result = target_run(build, iterations=args.iterations, ants=ants)
+        if args.unfinished:
+            folder = target_loop(build, None, args.iterations, ants, engine, not args.reset_tables).folder
+            stopped = {"passed": False, "errors": -1, "returncode": None, "log": "stopped before its end"}
+            result = target_result(build, folder, stopped, args.iterations, ants)
+        else:
+            result = target_run(build, iterations=args.iterations, ants=ants, engine=engine, tables=not args.reset_tables)
         print(f"{build} build: {result.summary().splitlines()[0]}")
         lines, figures = report(result)
         print("\n".join(lines))
         for ant, values in figures["aclr"].items():
             final = aclr_after_updates(values, args.iterations)
+            updates = [value for _, kind, value in values if kind == "update"]
             table.append((build, ant, result.run.pa.get(ant, "default"), values[0][2], final,
-                          figures["lat_max"].get(ant)))
+                          figures["lat_max"].get(ant), len(updates), updates[-1] if updates else None))
             if final is None or final > ACLR_TARGET:
                 print(f"antenna {ant}: ACLR target of {ACLR_TARGET} dBc after {args.iterations} iterations missed")
                 failed = True
@@ -611,11 +625,15 @@ def main():
                 failed = True
         if not result.passed or any(not check.ok for check in figures["solves"]) or figures["problems"]:
             failed = True
-    print(f"build  antenna  PA      uncorrected dBc  after {args.iterations} updates dBc  ADAPT_LAT_MAX")
-    for build, ant, pa, start, final, lat_max in table:
-        start_text = "n/a" if start is None else f"{start:.2f}"
-        final_text = "n/a" if final is None else f"{final:.2f}"
-        print(f"{build:5s}  {ant:7d}  {pa:6s}  {start_text:>15s}  {final_text:>20s}  {lat_max}")
+    print(f"build  antenna  PA      uncorrected dBc  after {args.iterations} updates dBc  ADAPT_LAT_MAX  "
+          "updates  after the last dBc")
+
+    def text(value):
+        return "n/a" if value is None else f"{value:.2f}"
+
+    for build, ant, pa, start, final, lat_max, count, last in table:
+        print(f"{build:5s}  {ant:7d}  {pa:6s}  {text(start):>15s}  {text(final):>20s}  {str(lat_max):>13s}  "
+              f"{count:7d}  {text(last):>18s}")
     sys.exit(1 if failed else 0)
 
 

@@ -2,6 +2,8 @@ import fcntl
 import json
 import os
 
+import pytest
+
 import hdfe_sim
 import measure_loop as ml
 
@@ -30,7 +32,7 @@ def target(sim, build):
 
 
 def test_loop_targets(sim, hdfe_build):
-    """Five iterations per antenna: ACLR below -45 dBc, latency under 1 ms, every solve against lstsq."""
+    """Five iterations per antenna: ACLR below -45 dBc, latency under 1 ms, no refusal or rollback, lstsq."""
     result, (lines, figures) = target(sim, hdfe_build)
     print("\n".join(lines))
 
@@ -45,9 +47,9 @@ def test_loop_targets(sim, hdfe_build):
                             f"target {ml.ACLR_TARGET} dBc")
     for ant in result.run.ants:
         end = result.regs(f"end_a{ant}")
-        if end.get("ADAPT_ROLLBK") or ml.stat_fields(end.get("ADAPT_STAT", 0))["halted"]:
-            problems.append(f"antenna {ant}: ADAPT_ROLLBK {end.get('ADAPT_ROLLBK')}, "
-                            f"ADAPT_STAT 0x{end.get('ADAPT_STAT', 0):08x} on a clean run")
+        if end.get("ADAPT_ROLLBK") or end.get("ADAPT_REFUSE") or ml.stat_fields(end.get("ADAPT_STAT", 0))["halted"]:
+            problems.append(f"antenna {ant}: ADAPT_ROLLBK {end.get('ADAPT_ROLLBK')}, ADAPT_REFUSE "
+                            f"{end.get('ADAPT_REFUSE')}, ADAPT_STAT 0x{end.get('ADAPT_STAT', 0):08x} on a clean run")
         for lat in figures["lat"][ant]:
             if lat is None or lat >= ml.CYCLE_LIMIT:
                 problems.append(f"antenna {ant}: ADAPT_LAT {lat}, limit {ml.CYCLE_LIMIT}")
@@ -70,3 +72,12 @@ def test_loop_builder_exact(sim, hdfe_build):
     assert len(built) >= ml.ITERATIONS * len(result.run.ants), f"{len(built)} builds in the run"
     problems = [text for text in figures["problems"] if "LUT" in text]
     assert not problems, "\n".join(problems)
+
+
+@pytest.mark.xfail(strict=True, reason="the register file does not reset ADAPT_MARGIN, COEF_MAP and DPD_DELAY to "
+                                       "the documented default set yet, so the target run writes them")
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_loop_targets_from_reset(build):
+    """The target run writes no engine register, coefficient table or delay before adaptation starts."""
+    run = ml.target_loop(build, ml.OUT_DIR / f"reset_{build}", ants=ml.CI_ANTS[build])
+    assert not run.setup_lines(), [f"0x{address:04x} 0x{value:08x}" for address, value in run.setup_lines()]
