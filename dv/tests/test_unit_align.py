@@ -1,3 +1,5 @@
+import fcntl
+import hashlib
 import os
 import shutil
 import struct
@@ -141,8 +143,18 @@ def simulator():
         "-CFLAGS", "-O1",
     ] + [str(ROOT / path) for path in RTL] + hdfe_sim.coverage_flags()
     BUILD.mkdir(parents=True, exist_ok=True)
-    result = subprocess.run(command, cwd=BUILD, capture_output=True, text=True)
-    assert result.returncode == 0, result.stdout[-4000:] + result.stderr[-4000:]
+    # one build for every worker, again only when a source or the command changed
+    digest = hashlib.sha256(" ".join(command).encode())
+    for path in RTL + sorted(str(p.relative_to(ROOT)) for p in (ROOT / "rtl" / "include").glob("*.vh")):
+        digest.update((ROOT / path).read_bytes())
+    stamp = BUILD / "obj.stamp"
+    with open(BUILD / "obj.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not (stamp.exists() and stamp.read_text() == digest.hexdigest()):
+            stamp.unlink(missing_ok=True)
+            result = subprocess.run(command, cwd=BUILD, capture_output=True, text=True)
+            assert result.returncode == 0, result.stdout[-4000:] + result.stderr[-4000:]
+            stamp.write_text(digest.hexdigest())
     return obj / "tb_align"
 
 
