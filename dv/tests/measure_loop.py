@@ -376,7 +376,10 @@ def landings(result, ant):
         after = result.regs(f"flip{step}")
         if after.get("COMMIT_STATUS", 0) & ST_BANK != before.get("COMMIT_STATUS", 0) & ST_BANK:
             kind = "update" if after.get("ADAPT_ITER", 0) > before.get("ADAPT_ITER", 0) else "rollback"
-            found.append((step, result.step_events("loop_landed")[step].dac[ant], kind))
+            landed = result.step_events("loop_landed").get(step)
+            if landed is None:
+                break
+            found.append((step, landed.dac[ant], kind))
         before = after
     return found
 
