@@ -103,6 +103,10 @@ def fp32_bits(value):
     return int(np.array([value], dtype=np.float32).view(np.uint32)[0])
 
 
+def fp32_value(bits):
+    return float(np.array([bits], dtype=np.uint32).view(np.float32)[0])
+
+
 def stat_fields(value):
     return {
         "state": value & 7,
@@ -568,6 +572,14 @@ def report(result):
         lines.append(f"antenna {ant}: ADAPT_LAT {lats}, ADAPT_LAT_MAX {end.get('ADAPT_LAT_MAX')}, "
                      f"ADAPT_ITER {end.get('ADAPT_ITER')}, ADAPT_ROLLBK {end.get('ADAPT_ROLLBK')}, "
                      f"ADAPT_REFUSE {end.get('ADAPT_REFUSE')}, ADAPT_STAT 0x{end.get('ADAPT_STAT', 0):08x}")
+    for ant in result.run.ants:
+        errors = [fp32_value(result.regs(f"done{step}")["ALIGN_ERR"]) for step in result.steps_done()
+                  if result.captured_ant(step) == ant and "ALIGN_ERR" in result.regs(f"done{step}")]
+        rises = [after / before for before, after in zip(errors, errors[1:]) if before > 0]
+        figures.setdefault("rise", {})[ant] = max(rises, default=None)
+        lines.append(f"antenna {ant}: ALIGN_ERR per capture "
+                     f"{', '.join(f'{10 * np.log10(value):.2f}' for value in errors if value > 0)} dB, largest rise "
+                     f"{'n/a' if not rises else f'{max(rises):.3f}'} (ADAPT_MARGIN compares it)")
     for step in built_steps(result):
         problems, _ = check_build(result, step)
         figures["problems"] += problems
