@@ -82,9 +82,6 @@ DEFAULTS = {
     "ADAPT_MIN_N": 0x0000_2000,
 }
 
-# documented reset values that the register file does not give yet, written before every loop run
-PENDING_RESETS = {"ADAPT_MARGIN": 0x4080_0000}
-
 IRQ_FLIP_REFUSED = 8
 IRQ_HALT = 1 << 26
 IRQ_MATRIX = 1 << 27
@@ -149,7 +146,7 @@ class LoopRun:
     tables_b: bool = False
     dac_files: bool = False
     retry: int = 2
-    tables: bool = True
+    tables: bool = False
 
     def __post_init__(self):
         self.folder = Path(self.folder).resolve()
@@ -178,7 +175,7 @@ class LoopRun:
                 lines.append((regs.ant_reg(ant, 0x180 + 4 * word), words[word]))
             for index, word in enumerate(delays[:2 if self.build == "small" else 3]):
                 lines.append((regs.shadow_reg(ant, regs.DPD_DELAY0 + index), word))
-        for name, value in (PENDING_RESETS | self.engine).items():
+        for name, value in self.engine.items():
             lines.append((ENG[name], value))
         return lines
 
@@ -524,7 +521,7 @@ def build_ants(build):
     return list(range(hdfe_sim.BUILDS[build]["NUM_ANT"]))
 
 
-def target_loop(build, folder=None, iterations=ITERATIONS, ants=None, engine=None, tables=True):
+def target_loop(build, folder=None, iterations=ITERATIONS, ants=None, engine=None, tables=False):
     """Five adaptation iterations per antenna, every antenna with its own PA, all of them by default."""
     ants = build_ants(build) if ants is None else list(ants)
     pa = {ant: model_loop.ANTENNA_PA[ant] for ant in ants if ant}
@@ -538,7 +535,7 @@ def target_loop(build, folder=None, iterations=ITERATIONS, ants=None, engine=Non
     return LoopRun(folder, build, ants, steps, pa=pa, dac_files=True, engine=dict(engine or {}), tables=tables)
 
 
-def target_run(build, folder=None, iterations=ITERATIONS, runner=None, ants=None, engine=None, tables=True):
+def target_run(build, folder=None, iterations=ITERATIONS, runner=None, ants=None, engine=None, tables=False):
     run = target_loop(build, folder, iterations, ants, engine, tables)
     # about two minutes of simulation a step
     return run.run(runner, timeout=max(3600, 300 * len(run.steps)))
@@ -606,8 +603,8 @@ def main():
     parser.add_argument("--ants", help="antennas to adapt, for example 0 or 01; every antenna of the build by default")
     parser.add_argument("--set", action="append", default=[], metavar="NAME=VALUE",
                         help="write an engine register before adaptation starts, for example ADAPT_MARGIN=0x40800000")
-    parser.add_argument("--reset-tables", action="store_true",
-                        help="leave the coefficient tables and delays at their reset values")
+    parser.add_argument("--tables", action="store_true",
+                        help="write the model's coefficient tables and delays instead of relying on their reset values")
     parser.add_argument("--unfinished", action="store_true",
                         help="report on the files of a run that was stopped, without running the simulation")
     args = parser.parse_args()
@@ -618,11 +615,11 @@ def main():
     for build in builds:
         ants = None if args.ants is None else [int(ant) for ant in args.ants if int(ant) in build_ants(build)]
         if args.unfinished:
-            folder = target_loop(build, None, args.iterations, ants, engine, not args.reset_tables).folder
+            folder = target_loop(build, None, args.iterations, ants, engine, args.tables).folder
             stopped = {"passed": False, "errors": -1, "returncode": None, "log": "stopped before its end"}
             result = target_result(build, folder, stopped, args.iterations, ants)
         else:
-            result = target_run(build, iterations=args.iterations, ants=ants, engine=engine, tables=not args.reset_tables)
+            result = target_run(build, iterations=args.iterations, ants=ants, engine=engine, tables=args.tables)
         print(f"{build} build: {result.summary().splitlines()[0]}")
         lines, figures = report(result)
         print("\n".join(lines))

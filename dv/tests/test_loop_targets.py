@@ -74,8 +74,6 @@ def test_loop_builder_exact(sim, hdfe_build):
     assert not problems, "\n".join(problems)
 
 
-@pytest.mark.xfail(strict=True, reason="the register file does not reset ADAPT_MARGIN, COEF_MAP and DPD_DELAY to "
-                                       "the documented default set yet, so the target run writes them")
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_loop_targets_from_reset(build):
     """The target run writes no engine register, coefficient table or delay before adaptation starts."""
