@@ -74,19 +74,13 @@ ENG = {
 DEFAULTS = {
     "ADAPT_MU": 0x0000_4000,
     "ADAPT_DELTA": 0x3586_37BD,
-    "ADAPT_PIVOT": 0x3727_C5AC,
-    "ADAPT_MARGIN": 0x3FA0_0000,
+    "ADAPT_PIVOT": 0x3649_539C,
+    "ADAPT_MARGIN": 0x4080_0000,
     "ADAPT_CEIL": 0x3DCC_CCCD,
     "ADAPT_LIMITS": 0x0040_0043,
     "ADAPT_MIN_E": 0x3F80_0000,
     "ADAPT_MIN_N": 0x0000_2000,
 }
-
-# the default pivot fraction (1e-5) refuses 256-QAM captures with the 40-coefficient table, whose
-# smallest scaled pivots lie between 1.5e-6 and 9e-6, so the loop runs at 1e-7; the error power of
-# a converged loop wanders by more than the default margin of 1.25 near the alignment floor, so
-# the loop rolls back on a rise of 6 dB (4.0), as the floating-point model does
-LOOP_ENGINE = {"ADAPT_PIVOT": 0x33D6_BF95, "ADAPT_MARGIN": 0x4080_0000}
 
 IRQ_FLIP_REFUSED = 8
 IRQ_HALT = 1 << 26
@@ -104,6 +98,10 @@ ST_OWNER = 0x20
 
 def fp32_bits(value):
     return int(np.array([value], dtype=np.float32).view(np.uint32)[0])
+
+
+def fp32_value(bits):
+    return float(np.array([bits], dtype=np.uint32).view(np.float32)[0])
 
 
 def stat_fields(value):
@@ -148,6 +146,7 @@ class LoopRun:
     tables_b: bool = False
     dac_files: bool = False
     retry: int = 2
+    tables: bool = False
 
     def __post_init__(self):
         self.folder = Path(self.folder).resolve()
@@ -163,18 +162,20 @@ class LoopRun:
         return SETUP_CYCLES + STEP_CYCLES[self.build] * (len(self.steps) + min(self.retry, 1) * 2)
 
     def setup_lines(self):
+        """Register writes before adaptation starts: the engine settings a run changes from reset.
+
+        The coefficient tables and delays reset to the documented default set,
+        which is the model's, so they are written only when tables is set.
+        """
         lines = []
         words = self.table.map_words()
         delays = self.table.delay_words()
-        for ant in self.ants:
+        for ant in self.ants if self.tables else []:
             for word in range(-(-self.table.num_coef // 4)):
                 lines.append((regs.ant_reg(ant, 0x180 + 4 * word), words[word]))
             for index, word in enumerate(delays[:2 if self.build == "small" else 3]):
                 lines.append((regs.shadow_reg(ant, regs.DPD_DELAY0 + index), word))
-        values = dict(DEFAULTS)
-        values.update(LOOP_ENGINE)
-        values.update(self.engine)
-        for name, value in values.items():
+        for name, value in self.engine.items():
             lines.append((ENG[name], value))
         return lines
 
@@ -300,7 +301,8 @@ class LoopResult:
         """Registers logged under label, by name (per-antenna offsets and global addresses)."""
         found = {}
         for event in self.sim.events("eng_reg"):
-            if event.fields[0] != label:
+            # the last line of a stopped run can be cut short
+            if len(event.fields) < 4 or event.fields[0] != label:
                 continue
             address = int(event.fields[1], 16)
             value = int(event.fields[2], 16)
@@ -375,7 +377,10 @@ def landings(result, ant):
         after = result.regs(f"flip{step}")
         if after.get("COMMIT_STATUS", 0) & ST_BANK != before.get("COMMIT_STATUS", 0) & ST_BANK:
             kind = "update" if after.get("ADAPT_ITER", 0) > before.get("ADAPT_ITER", 0) else "rollback"
-            found.append((step, result.step_events("loop_landed")[step].dac[ant], kind))
+            landed = result.step_events("loop_landed").get(step)
+            if landed is None:
+                break
+            found.append((step, landed.dac[ant], kind))
         before = after
     return found
 
@@ -516,22 +521,22 @@ def build_ants(build):
     return list(range(hdfe_sim.BUILDS[build]["NUM_ANT"]))
 
 
-def target_loop(build, folder=None, iterations=ITERATIONS, ants=None):
+def target_loop(build, folder=None, iterations=ITERATIONS, ants=None, engine=None, tables=False):
     """Five adaptation iterations per antenna, every antenna with its own PA, all of them by default."""
     ants = build_ants(build) if ants is None else list(ants)
     pa = {ant: model_loop.ANTENNA_PA[ant] for ant in ants if ant}
-    # one capture before the first update is evaluated is not needed: every capture after a landing
-    # evaluates it and updates again, so iterations + 1 captures per antenna
-    # a refused capture is taken again, and then goes to the next antenna of the round robin, so two
-    # spare steps for each other antenna keep five updates per antenna
-    steps = [Step() for _ in range((iterations + 1) * len(ants) + 2 * (len(ants) - 1))]
+    # every capture after a landing evaluates it and updates again, so iterations captures per antenna
+    # make the updates, and one more step evaluates the first antenna's last update and gives the DAC
+    # beats after the other antennas' last landings; a refused capture is taken again but goes to the
+    # next antenna of the round robin, so a run with a refusal leaves some antenna short of its updates
+    steps = [Step() for _ in range(iterations * len(ants) + 1)]
     name = f"target_{build}" + ("" if ants == build_ants(build) else "_" + "".join(map(str, ants)))
     folder = folder or OUT_DIR / name
-    return LoopRun(folder, build, ants, steps, pa=pa, dac_files=True)
+    return LoopRun(folder, build, ants, steps, pa=pa, dac_files=True, engine=dict(engine or {}), tables=tables)
 
 
-def target_run(build, folder=None, iterations=ITERATIONS, runner=None, ants=None):
-    run = target_loop(build, folder, iterations, ants)
+def target_run(build, folder=None, iterations=ITERATIONS, runner=None, ants=None, engine=None, tables=False):
+    run = target_loop(build, folder, iterations, ants, engine, tables)
     # about two minutes of simulation a step
     return run.run(runner, timeout=max(3600, 300 * len(run.steps)))
 
@@ -564,6 +569,14 @@ def report(result):
         lines.append(f"antenna {ant}: ADAPT_LAT {lats}, ADAPT_LAT_MAX {end.get('ADAPT_LAT_MAX')}, "
                      f"ADAPT_ITER {end.get('ADAPT_ITER')}, ADAPT_ROLLBK {end.get('ADAPT_ROLLBK')}, "
                      f"ADAPT_REFUSE {end.get('ADAPT_REFUSE')}, ADAPT_STAT 0x{end.get('ADAPT_STAT', 0):08x}")
+    for ant in result.run.ants:
+        errors = [fp32_value(result.regs(f"done{step}")["ALIGN_ERR"]) for step in result.steps_done()
+                  if result.captured_ant(step) == ant and "ALIGN_ERR" in result.regs(f"done{step}")]
+        rises = [after / before for before, after in zip(errors, errors[1:]) if before > 0]
+        figures.setdefault("rise", {})[ant] = max(rises, default=None)
+        lines.append(f"antenna {ant}: ALIGN_ERR per capture "
+                     f"{', '.join(f'{10 * np.log10(value):.2f}' for value in errors if value > 0)} dB, largest rise "
+                     f"{'n/a' if not rises else f'{max(rises):.3f}'} (ADAPT_MARGIN compares it)")
     for step in built_steps(result):
         problems, _ = check_build(result, step)
         figures["problems"] += problems
@@ -588,20 +601,33 @@ def main():
     parser.add_argument("--build", choices=["large", "small", "both"], default="both")
     parser.add_argument("--iterations", type=int, default=ITERATIONS)
     parser.add_argument("--ants", help="antennas to adapt, for example 0 or 01; every antenna of the build by default")
+    parser.add_argument("--set", action="append", default=[], metavar="NAME=VALUE",
+                        help="write an engine register before adaptation starts, for example ADAPT_MARGIN=0x40800000")
+    parser.add_argument("--tables", action="store_true",
+                        help="write the model's coefficient tables and delays instead of relying on their reset values")
+    parser.add_argument("--unfinished", action="store_true",
+                        help="report on the files of a run that was stopped, without running the simulation")
     args = parser.parse_args()
+    engine = {name: int(value, 0) for name, value in (item.split("=") for item in args.set)}
     builds = ["large", "small"] if args.build == "both" else [args.build]
     failed = False
     table = []
     for build in builds:
         ants = None if args.ants is None else [int(ant) for ant in args.ants if int(ant) in build_ants(build)]
-        result = target_run(build, iterations=args.iterations, ants=ants)
+        if args.unfinished:
+            folder = target_loop(build, None, args.iterations, ants, engine, args.tables).folder
+            stopped = {"passed": False, "errors": -1, "returncode": None, "log": "stopped before its end"}
+            result = target_result(build, folder, stopped, args.iterations, ants)
+        else:
+            result = target_run(build, iterations=args.iterations, ants=ants, engine=engine, tables=args.tables)
         print(f"{build} build: {result.summary().splitlines()[0]}")
         lines, figures = report(result)
         print("\n".join(lines))
         for ant, values in figures["aclr"].items():
             final = aclr_after_updates(values, args.iterations)
+            updates = [value for _, kind, value in values if kind == "update"]
             table.append((build, ant, result.run.pa.get(ant, "default"), values[0][2], final,
-                          figures["lat_max"].get(ant)))
+                          figures["lat_max"].get(ant), len(updates), updates[-1] if updates else None))
             if final is None or final > ACLR_TARGET:
                 print(f"antenna {ant}: ACLR target of {ACLR_TARGET} dBc after {args.iterations} iterations missed")
                 failed = True
@@ -611,11 +637,15 @@ def main():
                 failed = True
         if not result.passed or any(not check.ok for check in figures["solves"]) or figures["problems"]:
             failed = True
-    print(f"build  antenna  PA      uncorrected dBc  after {args.iterations} updates dBc  ADAPT_LAT_MAX")
-    for build, ant, pa, start, final, lat_max in table:
-        start_text = "n/a" if start is None else f"{start:.2f}"
-        final_text = "n/a" if final is None else f"{final:.2f}"
-        print(f"{build:5s}  {ant:7d}  {pa:6s}  {start_text:>15s}  {final_text:>20s}  {lat_max}")
+    print(f"build  antenna  PA      uncorrected dBc  after {args.iterations} updates dBc  ADAPT_LAT_MAX  "
+          "updates  after the last dBc")
+
+    def text(value):
+        return "n/a" if value is None else f"{value:.2f}"
+
+    for build, ant, pa, start, final, lat_max, count, last in table:
+        print(f"{build:5s}  {ant:7d}  {pa:6s}  {text(start):>15s}  {text(final):>20s}  {str(lat_max):>13s}  "
+              f"{count:7d}  {text(last):>18s}")
     sys.exit(1 if failed else 0)
 
 
