@@ -12,16 +12,14 @@ module hdfe_solver_check #(
     input logic [10:0] mat_raddr,
     input logic        mat_we,
     input logic [10:0] mat_waddr,
-    input logic [ 4:0] state_reg,
+    input logic        busy,
+    input logic [ 2:0] unit_busy,
     input logic        drained
 );
 
   localparam int COEF_BASE = 1024;
 
-  logic busy;
   logic wrote_reg;
-
-  assign busy = (state_reg != 5'd0);
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) wrote_reg <= 1'b0;
@@ -47,6 +45,10 @@ module hdfe_solver_check #(
 
   read_in_matrix_region :
   assert property (@(posedge clk) disable iff (!rst_n) mat_re |-> mat_raddr < COEF_BASE);
+
+  // one unit at a time
+  one_unit :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(unit_busy));
 
   // abort
   abort_stops :
@@ -76,6 +78,7 @@ bind hdfe_solver hdfe_solver_check #(
     .mat_raddr(mat_raddr),
     .mat_we(mat_we),
     .mat_waddr(mat_waddr),
-    .state_reg(state_reg),
+    .busy(busy),
+    .unit_busy({prep_busy, factor_busy, subst_busy}),
     .drained(drained)
 );
