@@ -48,9 +48,6 @@ def placed(result, step):
     return {key: int(value) for key, value in (field.split("=") for field in event.fields[3:])}
 
 
-# the RTL of this branch has no coefficient status word yet; the solver's
-# specification commit adds it
-@pytest.mark.xfail(strict=True, reason="the coefficient status word is not in the RTL yet")
 @pytest.mark.parametrize("kind", ["path_coef", "engine_coef"], ids=["path", "engine"])
 def test_coef_region_after_abort(sim, hdfe_build, kind):
     """A reset on each cycle of the coefficient writes leaves the status word telling whether the region is one solve's.

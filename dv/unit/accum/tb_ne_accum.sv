@@ -68,6 +68,7 @@ module tb_ne_accum;
       .NUM_COEF(NUM_COEF)
   ) u_mat (
       .clk  (clk),
+      .rst_n(rst_n),
       .we   (acc_we || tb_we),
       .waddr(tb_we ? tb_waddr : acc_waddr),
       .wdata(tb_we ? tb_wdata : acc_wdata),
@@ -236,7 +237,8 @@ module tb_ne_accum;
     $fclose(fd);
   endtask
 
-  // coefficient region: written words read back, others read zero
+  // coefficient region: written words read back, others read zero, and the
+  // status word counts one write of coefficient 0 and is valid after the last
   task automatic check_coefficients();
     logic [`HDFE_MAT_ENTRY_W-1:0] value;
     logic [`HDFE_MAT_ENTRY_W-1:0] held;
@@ -254,6 +256,7 @@ module tb_ne_accum;
       re <= 1'b0;
       @(posedge clk);
       value = (word < NUM_COEF) ? {32'(word) ^ 32'h5a5a_0000, 32'(word * 7)} : '0;
+      if (word == `HDFE_COEF_STATUS) value = 64'h0000_0000_0001_0001;
       if (rdata !== value) fail($sformatf("coefficient %0d reads %h", word, rdata));
       held = rdata;
       @(posedge clk);

@@ -259,6 +259,22 @@ module tb_adapt;
     end
   end
 
+  // coefficient status word, from the coefficient writes
+  logic [15:0] coef_seq;
+  bit coef_valid;
+
+  always @(posedge clk) begin
+    if (!eng_rst_n) begin
+      coef_seq   <= '0;
+      coef_valid <= 1'b0;
+    end else if (u_dut.mat_we && u_dut.mat_waddr == 1024) begin
+      coef_seq   <= coef_seq + 16'd1;
+      coef_valid <= 1'b0;
+    end else if (u_dut.mat_we && u_dut.mat_waddr == 1024 + NUM_COEF - 1) begin
+      coef_valid <= 1'b1;
+    end
+  end
+
   // matrix window beats
   typedef struct {
     longint due;
@@ -274,6 +290,7 @@ module tb_adapt;
   endfunction
 
   function automatic logic [63:0] mat_expect(input int entry);
+    if (entry == 1024 + `HDFE_COEF_STATUS) return {47'd0, coef_valid, coef_seq};
     if (entry >= 1024 + NUM_COEF) return 64'd0;
     return mat_shadow[entry];
   endfunction
