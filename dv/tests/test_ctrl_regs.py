@@ -297,8 +297,6 @@ def test_access_rules(sim):
     assert result.passed, result.summary()
 
 
-@pytest.mark.xfail(strict=True, reason="a COMMIT_CTRL request without byte 0 is taken as a tag request and "
-                   "rejected instead of refused with pslverr")
 @pytest.mark.parametrize("which", ["first", "last"])
 def test_commit_ctrl_cases(sim, which):
     """COMMIT_CTRL reads, a request without byte 0, byte 0 alone, and a request refused for two reasons."""
