@@ -155,9 +155,7 @@ def test_label_loss(sim, hdfe_build):
     discards = {name: values.get(name, {}).get(REG_CAP_DISCARDS) for name, *_ in PHASES}
     if done["normal"] != 1 or discards["normal"] != 0:
         problems.append(f"normal: CAP_DONE {done['normal']}, CAP_DISCARDS {discards['normal']}, one clean capture expected")
-    # the labels queued before the loss still open captures at the tap, and
-    # each of those is discarded with the same reason and retried
-    if done["burst"] != 1 or discards["burst"] < 1 or values.get("burst", {}).get(REG_CAP_REASON) != REASON_LABEL:
+    if done["burst"] != 1 or discards["burst"] != 1 or values.get("burst", {}).get(REG_CAP_REASON) != REASON_LABEL:
         problems.append(f"burst: CAP_DONE {done['burst']}, CAP_DISCARDS {discards['burst']}, CAP_REASON "
                         f"{values.get('burst', {}).get(REG_CAP_REASON)}, the running capture must be discarded "
                         f"with reason {REASON_LABEL}")

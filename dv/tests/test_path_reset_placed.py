@@ -90,28 +90,36 @@ def test_path_reset_in_evaluation(sim, hdfe_build):
     assert not problems, "\n".join(problems)
 
 
-@pytest.mark.parametrize("offset", [
-    pytest.param(-1, id="before", marks=pytest.mark.xfail(
-        strict=True, reason="the builder still makes a request in the abort cycle, and its checker stops the run")),
-    pytest.param(0, id="on"),
-    pytest.param(1, id="after"),
-])
+@pytest.mark.parametrize("offset", [-1, 0, 1], ids=["before", "on", "after"])
 def test_path_reset_on_flip(sim, hdfe_build, offset):
-    """A path reset the cycle before or in the cycle of the builder's flip request aborts the run, one later drops the flip."""
+    """A path reset around the builder's flip request.
+
+    The cycle before, the run is aborted and no request is made. In the
+    cycle of the request the run is aborted, and the request, which carries
+    the epoch from before the reset, is refused on the first sample after
+    the release. A cycle later the run has ended, and the pending flip is
+    dropped as refused.
+    """
     result, ant = run_placed(sim, hdfe_build, "path_flip", offset)
     placed = placement(result, 1)
     assert placed["reset"] == placed["target"], \
         f"step 1: reset seen at {placed['reset']}, wanted at {placed['target']}"
-    assert placed["flips"] == 1 and placed["flip"] == placed["target"] - offset, \
-        f"step 1: {placed['flips']} flip requests, the last at {placed['flip']}, predicted at {placed['target'] - offset}"
+    if offset < 0:
+        assert placed["flips"] == 0, f"step 1: the aborted builder made {placed['flips']} flip requests"
+    else:
+        assert placed["flips"] == 1 and placed["flip"] == placed["target"] - offset, \
+            f"step 1: {placed['flips']} flip requests, the last at {placed['flip']}, predicted at " \
+            f"{placed['target'] - offset}"
     first = result.regs("flip0")
     after = result.regs("flip1")
     problems = []
     common_outcome(result, first, after, problems)
+    refused = bool(after["IRQ_STATUS"] & (1 << (ml.IRQ_FLIP_REFUSED + ant)))
     if first["IRQ_STATUS"] & (1 << (ml.IRQ_FLIP_REFUSED + ant)):
         problems.append("step 0: the flip-refused bit is already set, so the refusal cannot be seen")
-    elif not after["IRQ_STATUS"] & (1 << (ml.IRQ_FLIP_REFUSED + ant)):
-        problems.append(f"step 1: IRQ_STATUS 0x{after['IRQ_STATUS']:08x}, the flip was not refused")
+    elif refused != (offset >= 0):
+        problems.append(f"step 1: IRQ_STATUS 0x{after['IRQ_STATUS']:08x}, the flip-refused bit should be "
+                        f"{'set' if offset >= 0 else 'clear'}")
     aborted = offset <= 0
     expect(after, first, "ENG_ABORTS", int(aborted), problems)
     expect(after, first, "ADAPT_ITER", int(not aborted), problems)
