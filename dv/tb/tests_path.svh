@@ -11,15 +11,23 @@
       logic [127:0] word;
       logic [127:0] seen[$];
       logic [23:0] addr;
+      logic [31:0] epoch;
+      logic [31:0] after;
+      logic [31:0] irq;
+      logic [31:0] unused;
       bit stop;
       bit taken;
+      bit refused;
       int idle;
+      apb_write(`HDFE_REG_IRQ_STATUS, 32'hffff_ffff);
+      obs_read(ant_reg(ant, `HDFE_ANT_EPOCH), epoch);
       obs_read(ant_reg(ant, `HDFE_ANT_COMMIT_STAT), status);
       idle = status[4] ? 0 : 1;
       addr = ctrl_lut_addr(ant, idle, round % NUM_LUT);
       word = {4{16'(round), 16'h4000 - 16'(round)}};
       stop = 1'b0;
       taken = 1'b0;
+      refused = 1'b0;
       pause(ant);
       fork
         begin
@@ -37,8 +45,10 @@
         begin
           wait_cycles(3 + round % 5);
           fork
+            // a flip request that meets a write the port holds is refused with pslverr
             begin
-              obs_commit(ant, `HDFE_MODE_SAMPLE, 1'b1);
+              u_apb.access(1'b1, ant_reg(ant, `HDFE_ANT_COMMIT_CTRL), obs_commit_word(`HDFE_MODE_SAMPLE, 1'b1),
+                           4'hf, unused, refused);
               apb_write(`HDFE_REG_SOFT_RESET, 32'h1 << ant);
             end
             begin
@@ -53,7 +63,17 @@
       apb_write(`HDFE_REG_SOFT_RESET, 32'h0);
       stream(ant, 1'b1);
       obs_wait_idle(ant);
-      log_event("path_flip_write", $sformatf("%0d %0d %0d", round, idle, taken));
+      log_event("path_flip_write", $sformatf("%0d %0d %0d %0d", round, idle, taken, refused));
+      // the reset counts once in EPOCH, and a flip that lands before it once more
+      // and toggles the bank; a reset that comes first drops the request
+      obs_read(ant_reg(ant, `HDFE_ANT_EPOCH), after);
+      obs_read(ant_reg(ant, `HDFE_ANT_COMMIT_STAT), status);
+      obs_read(`HDFE_REG_IRQ_STATUS, irq);
+      if (refused && (after != epoch + 1 || status[4] != !idle || !irq[`HDFE_IRQ_FLIPREF_LSB+ant]))
+        fail($sformatf("round %0d: refused flip request, EPOCH %0d -> %0d, bank %0d, IRQ_STATUS %08h", round,
+                       epoch, after, status[4], irq));
+      if (!refused && !(after == epoch + 2 && status[4] == idle) && !(after == epoch + 1 && status[4] != idle))
+        fail($sformatf("round %0d: flip request taken, EPOCH %0d -> %0d, bank %0d", round, epoch, after, status[4]));
       // a beat answered OKAY wrote its word, and a refused one nothing
       u_axi.read(addr, 1, RESP_OKAY, seen);
       if (seen.size() == 1 && (seen[0] === word) != taken)
