@@ -1,5 +1,4 @@
 import numpy as np
-import pytest
 
 import hdfe_model as hm
 import hdfe_model_regs as regs
