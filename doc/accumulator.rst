@@ -411,5 +411,6 @@ Matrix memory
 in a 64 x 64 1R1W array, selected by address bit 10. ``rdata`` appears in
 the cycle after ``re`` and is held while ``re`` is low. A read and a write
 of the same entry in the same cycle return the old entry. Coefficient
-entries K to 63 always read zero. The contents after power-up are not
+entries K to 62 always read zero, and entry 63 is the coefficient status
+word of ``doc/interface.rst``. The contents after power-up are not
 defined, and the accumulator overwrites every matrix entry.

@@ -124,8 +124,8 @@ part in bits 63:32). With K = ``NUM_COEF`` and G_N = K (K + 1) / 2:
    * - other entries up to 1,023
      - zero after every accumulation
    * - coefficient c, for 0 <= c < K
-     - solution w[c] of the last accepted solve; other coefficient entries
-       read zero
+     - solution w[c] of the last accepted solve; entries K to 62 read zero
+       and entry 63 is the coefficient status word (``doc/interface.rst``)
 
 The values are true values, with every block exponent applied, in units
 where a sample of full scale has magnitude one. The least-squares problem

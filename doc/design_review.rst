@@ -4,7 +4,9 @@ Design review
 The architecture was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan and reported the
 faults they could show. A second review of the plan, against the
-requirements, added DR-10 to DR-15. Each row gives the failing case, its
+requirements, added DR-10 to DR-15. DR-16 was found by the formal proof
+of the LUT port, and DR-17 is a weakness that an earlier release listed
+as a known issue. Each row gives the failing case, its
 severity, the fix now in the design, and the test or run that covers it.
 
 .. list-table::
@@ -26,7 +28,7 @@ severity, the fix now in the design, and the test or run that covers it.
        flip of that antenna is in flight. A pulse bank is writable only
        when neither the active group nor the stage's working copy selects
        it and no generator reads it.
-     - ``test_path_dr.py::test_dr1_bank_writes_refused_in_flight``, ``test_dir_commit.py::test_dir_bank_writes_refused_in_flight``, bank refusals in ``test_unit_cfr.py`` and ``test_unit_dpd.py``. The bus writes hold the write channel busy through the flight, at 14 points or about 16 beats in 38 cycles, not in literally every cycle.
+     - ``test_path_dr.py::test_dr1_bank_writes_refused_in_flight``, ``test_dir_commit.py::test_dir_bank_writes_refused_in_flight``, bank refusals in ``test_unit_cfr.py`` and ``test_unit_dpd.py``, the ``pulse``, ``lut`` and ``lut_write`` tasks of ``make formal`` (every cycle, one antenna). The bus writes hold the write channel busy through the flight, at 14 points or about 16 beats in 38 cycles, not in literally every cycle.
    * - DR-2
      - A flip lands shortly after a symbol start. The capture starts on that
        symbol, records the new bank and epoch, and then stores samples that
@@ -55,7 +57,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - The path reset keeps the active group, clears pending and in-flight
        state, increments the epoch, and the first sample after release
        carries a forced token and flip that reload every working copy.
-     - ``test_path_dr.py::test_dr4_soft_reset_in_flight`` (seven phases), ``test_dir_reset.py::test_dir_reset_during_commit`` (four phases), ``test_unit_commit.py``, ``test_eng_abort.py::test_abort_phases`` (path soft reset in alignment and accumulation), ``test_loop_dr.py::test_dr4_path_reset_mid_iteration``
+     - ``test_path_dr.py::test_dr4_soft_reset_in_flight`` (seven phases), ``test_path_reset_placed.py`` (reset placed in the evaluation phase and one cycle before, on and after the flip request), ``test_eng_coef_status.py`` (engine and path reset on every cycle of the coefficient writes), ``test_dir_reset.py::test_dir_reset_during_commit`` (four phases), ``test_unit_commit.py``, ``test_eng_abort.py::test_abort_phases`` (path soft reset in alignment and accumulation), ``test_loop_dr.py::test_dr4_path_reset_mid_iteration``
    * - DR-5
      - A tag is armed and the timing unit then steps the time count past
        it or back to zero. The commit lands mid-symbol without a flag, or
@@ -63,7 +65,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - medium
      - Any time-count step other than +1 while a tag is armed rejects the
        tag with the reject flag.
-     - ``test_ctrl_commit.py::test_commit`` (tag at the lead and one inside it, forward and backward jumps, hold), ``test_unit_commit.py``
+     - ``test_ctrl_commit.py::test_commit`` (tag at the lead and one inside it, forward and backward jumps, hold), ``test_unit_commit.py``, the ``commit`` task of ``make formal``
    * - DR-6
      - The engine flips to bank B while the shadow group still selects A.
        The next software commit of a trim value copies the whole group and
@@ -123,7 +125,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - high
      - The engine becomes owner only when no software commit carrying a
        flip is pending or in flight.
-     - ``test_ctrl_commit.py::test_commit``, ``test_unit_commit.py``, ``hdfe_commit_check``
+     - ``test_ctrl_commit.py::test_commit``, ``test_unit_commit.py``, ``hdfe_commit_check``, the ``commit`` task of ``make formal`` (owner changes)
    * - DR-13
      - A pending software commit blocks a rollback flip, and when it lands
        it changes the epoch so that the rollback is refused as stale and the
@@ -139,10 +141,14 @@ severity, the fix now in the design, and the test or run that covers it.
        (a constant-envelope tone) from a good one, so coefficients fitted
        at one amplitude can fill every LUT entry.
      - high
-     - The condition check factors the matrix in an orthogonal
-       envelope-polynomial basis before loading and applies the pivot test
-       there.
-     - ``test_unit_solver.py::test_solver_tone``, ``test_solver_collinear`` and ``test_solver_pivot_threshold`` (both builds), ``test_loop_dr.py::test_dr14_tone_refused``
+     - The condition check factors the Jacobi-scaled matrix of the
+       normalized envelope-polynomial functions with a check load of one
+       eighth of ``ADAPT_PIVOT`` and compares every pivot with
+       ``ADAPT_PIVOT``. A tone or a copied function keeps its pivots near
+       the load and is refused, while a modulated capture keeps them far
+       above the threshold. The diagonal loading of the solve is applied
+       only after the check.
+     - ``test_unit_solver.py::test_solver_tone``, ``test_solver_collinear``, ``test_solver_pivot_threshold``, ``test_solver_reset_refusals`` (tones, copies, collinear, empty and too-few captures at reset values) and ``test_solver_captures`` (24 model-loop captures a build accepted at reset values), both builds, ``test_loop_dr.py::test_dr14_tone_refused``
    * - DR-15
      - The slot counter that indexes the downlink pattern starts at zero
        after a reset, whatever slot the radio is in, so uplink symbols can
@@ -152,3 +158,24 @@ severity, the fix now in the design, and the test or run that covers it.
        slot 0, keeps its alignment through the engine reset, and captures
        are blocked until it is aligned.
      - ``test_obs_top.py::test_tdd_alignment`` (reset and engine reset in slot 2 of D D D S U), ``test_unit_obs.py``
+   * - DR-16
+     - A bus write to the idle LUT bank is taken in the same cycle as a
+       software commit request with a flip. The flip lands while the port
+       still writes, and a path reset then points the actuator at the bank
+       being written. The LUT port checked its rules only when it took the
+       write.
+     - high
+     - The port checks again in the cycle after it takes a write, before
+       it writes anything, and refuses the write when a flip is pending.
+       While it writes, a software flip request is refused and an engine
+       flip does not land.
+     - the ``lut_write`` task of ``make formal``, ``test_dir_lut_port.py::test_dir_flip_write_reset``, ``hdfe_commit_rules_check``
+   * - DR-17
+     - Slot strobes closer than the depth of the label queue overflow it,
+       and later symbols are given the wrong slot, so uplink symbols can be
+       captured as downlink.
+     - high
+     - A slot label that finds the queue full is counted as lost, the
+       loss is flagged with a sticky status bit and an interrupt, and a
+       capture that overlaps it is discarded with reason 7.
+     - ``test_obs_label_loss.py::test_label_loss`` (a burst of strobes and strobes a symbol apart, both builds)

@@ -735,33 +735,48 @@ Closed loop
 -----------
 
 ``make aclr-loop`` runs the adaptation loop in RTL at the top level of both
-builds: five updates per antenna on the 256-QAM signal after a 50 MHz
-channel filter, with the coefficient tables, delays and engine settings of
-``dv/model/hdfe_model_adapt.py``. After each landing the next 131,072 DAC
-beats of the antenna go through the NumPy twin of its PA, and ACLR is
-measured as above. The small build gives antenna 1 a second PA model.
-``ADAPT_LAT_MAX`` is read after the run. ``test_loop_targets.py`` runs the
-same loop in ``make test``, checks the ACLR and latency targets, checks
-each solve against ``numpy.linalg.lstsq`` of the captured basis, and
-compares the LUT contents that the builder writes with the model's bit
-for bit. The figures below were measured on this release's RTL.
+builds, with every antenna adapting round robin: five updates per antenna
+on the 256-QAM signal after a 50 MHz channel filter, at the reset values
+of every engine register, coefficient map and delay. Antennas 0 to 3 have
+PA models of their own, which differ in memory and gain. After each
+landing the next 131,072 DAC beats of the antenna go through the NumPy
+twin of its PA, and ACLR is measured as above. ``ADAPT_LAT_MAX`` is read
+after the run. ``test_loop_targets.py`` runs the same loop in ``make
+test`` on one antenna a build (large antenna 0, small antenna 1), checks
+the ACLR and latency targets, checks each solve against
+``numpy.linalg.lstsq`` of the captured basis, compares the LUT contents
+that the builder writes with the model's bit for bit, and fails on a
+refusal or rollback. The figures below were measured on this release's
+RTL.
 
 .. list-table:: Closed loop, measured by ``make aclr-loop``
    :header-rows: 1
 
    * - run
      - uncorrected
-     - after updates 1 to 5
+     - after five updates
      - ``ADAPT_LAT_MAX``
    * - large build, antenna 0
-     - -32.38 dBc
-     - -38.57, -44.67, -50.26, -55.28, -58.57 dBc
-     - 276,871
-   * - small build, antenna 0
      - -32.40 dBc
-     - -38.74, -44.54, -50.01, -54.80, -58.10 dBc
-     - 203,020
-   * - small build, antenna 1 (second PA)
+     - -58.54 dBc
+     - 301,491
+   * - large build, antenna 1 (second PA)
      - -33.57 dBc
-     - -39.72, -45.53, -50.36, -55.11, -58.06 dBc
-     - 203,020
+     - -60.41 dBc
+     - 301,491
+   * - large build, antenna 2 (third PA)
+     - -32.89 dBc
+     - -60.22 dBc
+     - 301,491
+   * - large build, antenna 3 (fourth PA)
+     - -32.76 dBc
+     - -57.35 dBc
+     - 301,491
+   * - small build, antenna 0
+     - -32.35 dBc
+     - -57.81 dBc
+     - 227,640
+   * - small build, antenna 1 (second PA)
+     - -33.52 dBc
+     - -59.38 dBc
+     - 227,640
