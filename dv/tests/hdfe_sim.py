@@ -78,11 +78,11 @@ def coverage_on():
     return os.environ.get("HDFE_COVERAGE", "0") == "1"
 
 
-def coverage_flags(line=True):
-    """Verilator flags of an instrumented bench, or none. line=False keeps only the cover points."""
+def coverage_flags():
+    """Verilator flags of an instrumented bench, or none."""
     if not coverage_on():
         return []
-    return ["--coverage-line"] * line + ["--coverage-user", str(COVERAGE_CONFIG)]
+    return ["--coverage-line", "--coverage-user", str(COVERAGE_CONFIG)]
 
 
 def coverage_plusargs(bench):

@@ -410,10 +410,7 @@ def port_simulator(request):
     """The same testbench with the real LUT ports and random bus traffic beside the builder."""
     num_lut, num_coef = BUILDS[request.param]
     options = ub.QUIET + [f"-DTB_NUM_LUT={num_lut}", f"-DTB_NUM_COEF={num_coef}", "-DTB_REAL_PORT"]
-    # Built without line counters, because with them some real-port cases see
-    # a protected bank change, a testbench or simulator race not yet found.
-    return num_lut, num_coef, ub.build(BUILD / f"obj_{request.param}_port", "tb_builder", PORT_RTL, options,
-                                       line_coverage=False)
+    return num_lut, num_coef, ub.build(BUILD / f"obj_{request.param}_port", "tb_builder", PORT_RTL, options)
 
 
 def check_datapath(case, out, directory, ant, bank):

@@ -26,12 +26,8 @@ COVER_CHECK = "rtl/check/hdfe_cover_check.sv"
 BENCH_NAMES = {}
 
 
-def coverage_flags(line=True):
-    return hdfe_sim.coverage_flags(line)
-
-
 def coverage_plusargs(name):
-    return getattr(hdfe_sim, "coverage_plusargs", lambda name: [])(name)
+    return hdfe_sim.coverage_plusargs(name)
 
 
 def bench_name(sources):
@@ -60,7 +56,7 @@ def digest(command, sources):
     return value.hexdigest()
 
 
-def build(obj, top, sources, options=(), what=None, line_coverage=True):
+def build(obj, top, sources, options=(), what=None):
     """Binary of a unit bench, built into obj unless it is current.
 
     The build holds a lock beside obj, so tests on several workers wait for
@@ -74,7 +70,7 @@ def build(obj, top, sources, options=(), what=None, line_coverage=True):
     obj = Path(obj)
     binary = obj / top
     command = VERILATOR + [f"-I{INCLUDE}", "--top-module", top, "--Mdir", str(obj), "-o", top]
-    command += coverage_flags(line_coverage) + list(options) + [str(ROOT / source) for source in sources]
+    command += hdfe_sim.coverage_flags() + list(options) + [str(ROOT / source) for source in sources]
     stamp = Path(f"{obj}.stamp")
     wanted = digest(command, sources)
     obj.parent.mkdir(parents=True, exist_ok=True)
