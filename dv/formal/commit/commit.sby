@@ -19,3 +19,4 @@ prep -top hdfe_commit_formal
 ../../../rtl/include/hdfe_defs.vh
 ../../../rtl/hdfe_commit_engine.v
 hdfe_commit_formal.sv
+../hdfe_formal_env.svh

@@ -30,3 +30,4 @@ setundef -undriven -anyseq
 ../../../rtl/hdfe_cfr_pulse_mem.v
 hdfe_ram_sp.v
 hdfe_own_formal.sv
+../hdfe_formal_env.svh
