@@ -51,6 +51,7 @@ module hdfe_own_formal #(
   // the LUT port drives its busy flag
   `define HDFE_FORMAL_PORT_BUSY
   `include "hdfe_formal_env.svh"
+
   reg  [      1:0] act_passed;
   reg  [      1:0] cfr_passed;
 
