@@ -511,7 +511,7 @@ because ``get_coverage()`` returns 0 in Verilator.
        flight and is rejected
    * - ``discard_cg.reason.<reason>``
      - a capture is discarded for each reason (``epoch``, ``mute``,
-       ``stall``, ``obs_gap``, ``uplink``, ``reset``)
+       ``stall``, ``obs_gap``, ``uplink``, ``reset``, ``label``)
    * - ``solver_refusal_cg.reason.<reason>``
      - the solver refuses for each reason (``few``, ``empty``,
        ``singular``, ``nonfinite``)

@@ -71,15 +71,15 @@ def pytest_xdist_make_scheduler(config, log):
 
 def _rank(item):
     name = item.path.name
-    if name == "test_loop_targets.py":
+    if name in ("test_loop_targets.py", "test_eng_coef_status.py"):
         return 0
     if name.startswith("test_unit_"):
         return 1
     return 2 if name.startswith("test_loop_") else 3
 
 
-# The target runs are the longest, so they start first and wait for their
-# builds. The unit tests fill the other workers meanwhile, and the other
+# The target runs and the coefficient-status runs are the longest, so they
+# start first and wait for their builds. The unit tests fill the other workers meanwhile, and the other
 # closed-loop runs follow.
 def pytest_collection_modifyitems(config, items):
     items.sort(key=_rank)

@@ -5,6 +5,8 @@ from pathlib import Path
 
 import pytest
 
+import hdfe_sim
+
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = ROOT / os.environ.get("HDFE_ALIGN_WINDOW_BUILD", "build/unit/align_window")
 BINARY = BUILD / "obj" / "Vtb_align_window"
@@ -34,7 +36,7 @@ def simulator():
         "-Mdir", str(BUILD / "obj"),
         "-j", "2",
         "-o", BINARY.name,
-    ] + [str(source) for source in SOURCES]
+    ] + [str(source) for source in SOURCES] + hdfe_sim.coverage_flags()
     result = subprocess.run(command, cwd=BUILD, capture_output=True, text=True)
     (BUILD / "build.log").write_text(result.stdout + result.stderr)
     assert result.returncode == 0, "verilator build failed, see %s" % (BUILD / "build.log")
@@ -44,6 +46,7 @@ def simulator():
 @pytest.mark.parametrize("seed", [1, 2])
 def test_align_window(simulator, seed):
     command = [str(simulator), "+verilator+rand+reset+2", "+verilator+seed+%d" % seed]
+    command += hdfe_sim.coverage_plusargs("unit_align_window")
     result = subprocess.run(command, cwd=BUILD, capture_output=True, text=True, timeout=120)
     log = result.stdout + result.stderr
     (BUILD / ("seed_%d.log" % seed)).write_text(log)

@@ -187,6 +187,7 @@ module hdfe_cover_top #(
       bins obs_gap = {`HDFE_REASON_OBS_GAP};
       bins uplink = {`HDFE_REASON_UPLINK};
       bins reset = {`HDFE_REASON_RESET};
+      bins label = {`HDFE_REASON_LABEL};
     }
   endgroup
 
