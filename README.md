@@ -185,12 +185,33 @@ input delay is 5% of the period and the minimum output delay zero, with
 the reasons in the SDC. `make synth` exits with an error while any unit
 fails or does not finish. The figures below come from `make synth` runs
 of one to eight units at a time (`SYN_UNITS`). The column "RTL" says
-whether the run was made on this release's RTL of the unit or on the
-previous release's, for units whose RTL changed since and whose
-synthesis was not repeated. The whole `make synth` has not been run in
+whether the run was made on this release's RTL of the unit or on an
+earlier release whose RTL of that unit is unchanged. The whole `make synth` has not been run in
 one go, so its wall time is not measured.
 
-SYNTH_TABLE
+| unit | cells | area (um2) | worst setup slack (ps) | RTL | make target |
+| --- | --- | --- | --- | --- | --- |
+| hdfe_ne_accum (kept hierarchy, 68 lanes mapped once) | 1,216,840 | 148,970.9 | 1,237.0 | this release (before a refactor of one grid function) | `make synth` |
+| hdfe_dpd_actuator (kept hierarchy, ABC area script; 25 macros) | 501,858 | 65,812.7 | 363.3 | this release | `make synth` |
+| hdfe_align (kept hierarchy) | 293,817 | 37,300.2 | 808.7 | this release | `make synth` |
+| hdfe_cfr_stage | 125,005 | 19,466.9 | 812.9 | unchanged since its run | `make synth` |
+| hdfe_solver (7 macros) | 81,688 | 12,688.3 | 315.1 | this release | `make synth` |
+| hdfe_obs_capture (24 capture macros) | 62,736 | 73,860.2 | 245.7 | this release | `make synth` |
+| hdfe_tx_output | 54,507 | 7,036.7 | 56.2 | unchanged since its run | `make synth` |
+| hdfe_dpd_basis | 46,215 | 5,553.4 | 193.0 | this release | `make synth` |
+| hdfe_lut_builder (3 macros) | 36,788 | 5,902.0 | 297.8 | this release | `make synth` |
+| hdfe_apb_regs | 30,124 | 3,862.2 | 116.0 | this release | `make synth` |
+| hdfe_polar_clip | 28,089 | 3,466.2 | 200.3 | unchanged since its run | `make synth` |
+| hdfe_hb_interp | 14,308 | 1,896.9 | 1,319.5 | unchanged since its run | `make synth` |
+| hdfe_axi_window | 12,376 | 1,682.5 | 351.1 | this release | `make synth` |
+| hdfe_adapt_ctrl | 12,034 | 1,711.9 | 240.5 | unchanged since its run | `make synth` |
+| hdfe_obs_sched | 6,484 | 763.5 | 100.7 | this release | `make synth` |
+| hdfe_commit_engine | 1,531 | 236.6 | 224.8 | this release | `make synth` |
+| hdfe_tx_ingress | 778 | 111.8 | 412.5 | unchanged since its run | `make synth` |
+
+Every unit meets 2,712 ps. The glue modules (`hdfe_tx_path`,
+`hdfe_adapt_engine` with its register block and matrix memory, and
+`hdfe_top`) are not synthesized on their own.
 
 Layout by `make pnr`, at 2,712 ps, each routed design timed at the WC
 and BC corners (slack in ps, cells after layout without fill and tap
