@@ -556,29 +556,23 @@ The five corner cases of the requirements are
      - measured
    * - lines of the shipped RTL
      - 90%
-     - 99.1% (1,386 of 1,398 points)
+     - 99.0% (1,402 of 1,416 points)
    * - branches of the shipped RTL
      - 90%
-     - 99.3% (1,495 of 1,505 points)
+     - 99.2% (1,527 of 1,539 points)
    * - cover points hit
      - every one
-     - 46 of 46
+     - 47 of 47
    * - exclusions
      -
      - 24
 
-These figures come from the instrumented unit tests of both builds, the
-top-level tests of the small build and part of the top-level tests of the
-large build (``test_ctrl_resets.py``, ``test_ctrl_commit.py``,
-``test_path_commits.py`` and the tests that finished in a further 19
-minutes), on a machine shared with other work. The target runs of
-``test_loop_targets.py`` and ``test_targets.py`` were not part of that
-run. The points that no test reaches are the delay and step clamps of
-the alignment, the solver's handling of a non-finite or tiny input, the
-block-exponent limits of the accumulator, a zero reciprocal in the CFR
-excess and one fill state of the ingress. The builder's real-port bench
-is built without line counters, because with them some of its cases see
-a protected bank change, which plain builds do not show.
+These figures come from one ``.ci/run`` on a clean clone: every unit and
+top-level test of both builds, 727 runs of 16 benches. The points that no
+test reaches are the delay and step clamps of the alignment, the solver's
+handling of a non-finite or tiny input, the block-exponent limits of the
+accumulator, a zero reciprocal in the CFR excess and one fill state of the
+ingress.
 
 Mutants
 -------

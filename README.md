@@ -154,10 +154,10 @@ targets need OpenROAD and Icarus Verilog.
 | alignment error power without noise, through the receiver model, gains 0.25 to 1.5 | -65 dB or less (`doc/alignment.rst`) | -66.0 to -68.2 dB | `make test` (`test_eng_model.py`) |
 | condition check at reset values: captures accepted, degenerate cases refused | every one | 24 of 24 captures a build accepted, every tone, copy, collinear, empty and too-few case refused | `make test` (`test_unit_solver.py`) |
 | input-to-DAC latency across every commit kind | fixed | 443 input samples | `make test` (`test_path_commits.py`) |
-| line and branch coverage of the RTL, both builds, unit and top-level tests | 90% each | COVERAGE_FIGURES | `make coverage` |
-| cover points of the test plan | every one hit | COVER_POINTS | `make coverage` |
+| line and branch coverage of the RTL, both builds, unit and top-level tests | 90% each | 99.0% of lines (1,402 of 1,416 points) and 99.2% of branches (1,527 of 1,539), 24 exclusions with reasons | `make coverage` |
+| cover points of the test plan | every one hit | 47 of 47 | `make coverage` |
 | formal proofs of commit and bank ownership, one antenna | every property | 6 of 6 tasks pass, every property unbounded (k-induction, depths 6 to 12) | `make formal` |
-| mutants | every one killed or proved equivalent, at most two waived | MUTANT_FIGURES | `make mutants`, `make equiv` |
+| mutants | every one killed or proved equivalent, at most two waived | 45 rows: 37 killed by a testbench check, 6 proved equivalent, 2 waived (M16, M21), no survivor left | `make mutants`, `make equiv` |
 
 PAPR and EVM are measured at the 737.28 Msps DAC output of the large
 build, on one slot of 14 symbols, and the RTL output matches the model
@@ -236,7 +236,7 @@ cells):
 | Synthesis of the alignment unit takes about 60 minutes on a loaded machine, at `make synth`'s limit for it, and the accumulator and actuator 28 to 54 minutes. | Flattened, ABC does not finish them. Kept hierarchical, the actuator is mapped with ABC's area script, which makes its lanes about 1.4 times larger. |
 | Before placement 888 pins of the accumulator (13 in each of its 68 lanes) exceed the 320 ps slew limit at 878.7 ps. | They are driven by the per-lane control registers, and the netlist is not buffered before placement. Setup slack is 1,237.0 ps with no endpoint within 10% of the period. |
 | `hdfe_align.v` has about 620 lines of logic, just past the split point. | The equivalence proof of M33 names its peak registers, and the file was left whole. |
-| CI_TIME_ROW |
+| `.ci/run` takes over the half-hour aim, and its test stage over the ten-minute aim. | On a clean clone with an empty HOME on this 8-core machine, `.ci/run` took 39 minutes 37 seconds: lint 35 s, test 1,938 s (702 passed, 1 expected failure, instrumented), elab 38 s, coverage 8 s, formal 4 s, mutants 262 s with 8 jobs and equiv 89 s. A mutant run of the same RTL in another clone shared the machine for the first 10 minutes of the test stage. The test stage is bound by the closed-loop runs: the coefficient-status test resets the path on every cycle of the coefficient writes, one capture each (18 minutes in the small build), and the two target runs take 6 to 8 minutes each after their builds. |
 | An accumulation takes 212,834 cycles in the large build against about 210,000 in the requirements. | 13 passes of 16,256 samples need 211,328 cycles before fill and hand-over. |
 | `test_eng_accum.py::test_accum_exponent` fails in the large build and is marked as an expected failure. | On the first capture the FP32 Gram matrix solves 1.45 dB worse than float64 on the same stream, against the 1.0 dB the test allows. The refined alignment lowers the float64 residual, so the same rounding of the matrix shows as a larger rise. The small build shows 0.63 dB. |
 | `ADAPT_MARGIN` resets to 4.0, a wide margin for rollback. | In the four-antenna run a good update raised the error power by a factor of 1.54, so 1.25 rolls back good work and 2.0 leaves 1.1 dB of headroom. |
