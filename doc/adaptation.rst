@@ -246,8 +246,8 @@ An antenna's iteration state (``ADAPT_STAT`` bits 2:0) is one of:
      - rollback requested
      - is not processed
 
-The build starts once the builder has dropped its claim from an earlier
-flip, and the run ends with the builder's ``done``. A build that ended
+The build starts once the builder is free, which it is from the cycle of
+its last flip request, and the run ends with the builder's ``done``. A build that ended
 stale (the antenna's epoch or live bank moved away from the capture's) is
 dropped and counted in ``ADAPT_STALE``. A build that ended with a flip
 request, which the builder makes itself with the capture's epoch and live
@@ -257,6 +257,46 @@ state 2. A refused flip returns to state 0 and counts in ``ADAPT_STALE``.
 Rollbacks are requested by the controller. Both kinds share the antenna's
 engine flip slot, and they never meet because a rollback is due only while
 no run of the antenna is in progress.
+
+Bank claim
+~~~~~~~~~~
+
+Each antenna has its own claim on its idle bank (``ADAPT_STAT`` bit 5).
+The claim is set in the cycle in which the builder is started for the
+antenna and is held through the flip request until the first of:
+
+* the flip is refused by the commit engine (epoch or bank moved, a
+  software commit on the same sample, a path soft reset or an ownership
+  change while the flip is pending),
+* the flip has landed and the antenna's actuator bank select shows the
+  written bank,
+* the build ends without a flip request (stale or saturated) or the run is
+  aborted before the request,
+* a path soft reset of the antenna is asserted,
+* the hardware reset.
+
+While the claim is held the antenna is not ready for a capture, so no
+second build of the antenna can start, and the engine owns the antenna's
+banks, so a bus write of either LUT bank answers SLVERR and a software
+request with ``FLIP`` gets ``pslverr`` and sets the flip-refused bit. The
+builder itself is shared and is free for another antenna from the cycle of
+the flip request.
+
+An engine soft reset aborts a build and so ends a claim whose flip has not
+been requested. It keeps a claim whose flip was requested, because that
+flip is still pending or in flight in the commit engine, and the claim
+then ends by one of the rules above. Clearing ``ADAPT_CTRL`` bit 0 while
+the flip is pending makes software the owner, which drops the flip as
+refused and ends the claim in that cycle.
+
+A flip lands only on an accepted sample. If the antenna's input stops
+(``s_axis_tx_tvalid`` held low) or its DAC side holds
+``m_axis_dac_tready`` low after the flip request, the flip stays pending
+and the claim stays set. Software then reads ``ADAPT_STAT`` state 1 with
+bit 5 set and ``COMMIT_STATUS`` bit 2 (engine flip pending), while the
+engine goes on processing captures of the other antennas. The flip lands
+on the first sample that the antenna accepts when its stream resumes, or
+is refused on that sample if the epoch or the live bank has moved.
 
 Evaluation
 ~~~~~~~~~~
@@ -339,7 +379,8 @@ LUT builder
 ``hdfe_lut_builder`` turns the coefficients of the last accepted solve into
 new contents for every LUT of one antenna, writes them into the antenna's
 idle bank and requests the engine flip. It serves one antenna at a time,
-the one given with ``start``, and stays with it until its claim ends.
+the one given with ``start``, and stays with it until its flip request
+or the end of the build.
 
 Evaluation
 ~~~~~~~~~~
@@ -414,12 +455,15 @@ the LUT port refuses a builder request, the build ends at once with
 ``stale`` set. No further request is made and no flip is requested. A LUT
 port request that was already accepted completes.
 
-The builder claims the idle bank with its first write and holds the claim
-(``claim`` high) through the flip request until the flip is refused, or
-until it has landed and the actuator's bank select shows the written bank.
-A stale or saturated end and an abort also drop the claim. ``start`` must
-not be given while ``busy`` is high. An abort or the engine reset stops
-every request in the cycle it is asserted, and ``done`` is not pulsed.
+``claim`` is high from the builder's first write up to and including the
+cycle of the flip request, and is dropped by a stale or saturated end and
+an abort. From the flip request on, the antenna's bank claim in the
+controller protects the written bank (see Bank claim). ``busy`` is low in
+the cycle of the flip request and in the cycle of ``done`` for a stale or
+saturated end, so the builder takes a new ``start`` in the next cycle,
+whatever the antenna's samples and actuator do. ``start`` must not be
+given while ``busy`` is high. An abort or the engine reset stops every
+request in the cycle it is asserted, and ``done`` is not pulsed.
 
 Ports
 ~~~~~
@@ -488,10 +532,6 @@ Ports
      - in
      - 128 ``NUM_ANT``
      - read data per antenna
-   * - ``m_lut_work_bank``
-     - in
-     - ``NUM_ANT``
-     - bank select of each antenna's actuator
    * - ``flip_req``
      - out
      - ``NUM_ANT``
@@ -500,10 +540,6 @@ Ports
      - out
      - 32, 1
      - expected epoch and live bank of the request
-   * - ``flip_done``, ``flip_refused``
-     - in
-     - ``NUM_ANT`` each
-     - from each antenna's commit engine
    * - ``done``
      - out
      - 1
@@ -524,12 +560,13 @@ Ports
    * - ``busy``
      - out
      - 1
-     - high from ``start`` until the claim is dropped and no LUT port
-       request is outstanding
+     - high from ``start`` up to the cycle before the flip request or
+       ``done``, and while a LUT port request is outstanding
    * - ``claim``
      - out
      - 1
-     - claim on the idle bank held
+     - idle bank written by this build, from the first write to the flip
+       request
 
 LUT port requester
 ~~~~~~~~~~~~~~~~~~

@@ -793,8 +793,9 @@ at the top.
      - fields
    * - 0x1C0
      - ``ADAPT_STAT``
-     - 2:0 iteration state, 4 halted, 11:8 halt reason, 19:16 consecutive
-       rollbacks, 23:20 consecutive solver refusals (both saturate at 15)
+     - 2:0 iteration state, 4 halted, 5 idle bank claimed by the engine,
+       11:8 halt reason, 19:16 consecutive rollbacks, 23:20 consecutive
+       solver refusals (both saturate at 15)
    * - 0x1C4
      - ``ADAPT_ITER``
      - iterations that requested a flip
@@ -923,8 +924,13 @@ Adaptation engine
 The adaptation engine is described in its own chapter. It keeps these
 rules, which the commit engine enforces where they meet it:
 
-* The builder claims the idle bank before writing it and holds the claim
-  until its flip has passed the actuator or has been refused.
+* The engine claims an antenna's idle bank when the build of the antenna
+  starts and holds the claim until the antenna's flip has passed the
+  actuator or has been refused, or the antenna's path soft reset is
+  asserted. The claim is kept per antenna (``ADAPT_STAT`` bit 5), and the
+  shared builder is free for another antenna from the cycle of the flip
+  request, so a flip that waits for samples of a stopped stream holds up
+  only its own antenna.
 * A rollback that is refused because a software commit changed the epoch
   is requested again with the current epoch, and the previous bank is
   kept free of writes until the rollback lands or adaptation halts.
@@ -1148,16 +1154,18 @@ Resets
      - RAM contents, which are unknown after power-up
    * - path soft reset of antenna a
      - the path's pipeline, skid and egress buffers, the antenna's
-       pending and in-flight commits and engine flip, a capture of the
-       antenna (discarded, reason 6), the overpower detector and a fire it
-       has not finished, the running meter window
+       pending and in-flight commits and engine flip, the antenna's bank
+       claim, a capture of the antenna (discarded, reason 6), the overpower
+       detector and a fire it has not finished, the running meter window
      - shadow and active groups, active LUT bank, counters, RAM contents,
        ``IRQ_STATUS``, the overpower fault, the meter snapshot and
        ``METER_STATUS``; the epoch increments
    * - engine soft reset
      - the observation schedule, a running capture (discarded, reason 6),
-       the adaptation iteration
-     - registers, capture buffer contents, TDD alignment, counters
+       the adaptation iteration, a bank claim whose flip has not been
+       requested
+     - registers, capture buffer contents, TDD alignment, counters, a bank
+       claim whose flip is pending or in flight
 
 While an antenna's path is in reset its ``tready`` and ``tvalid`` are low.
 The first sample accepted after release carries a forced token with the
@@ -1218,6 +1226,14 @@ Where requests meet
    * - path soft reset, owner change or a commit without a flip while the
        LUT port holds a write that passed both checks
      - the write completes with OKAY
+   * - bus write to a LUT bank of an antenna whose engine flip waits for
+       samples (bank claim held)
+     - refused (SLVERR), because the engine owns the banks
+   * - software request with ``FLIP`` while the antenna's engine flip waits
+     - ``pslverr`` and the flip-refused bit, nothing changes
+   * - path soft reset while the antenna's engine flip waits
+     - the flip is refused, the bank claim ends, ``ADAPT_STALE`` counts
+       and the other antennas are not affected
    * - event and W1C of the same ``IRQ_STATUS`` bit in one cycle
      - the bit stays set
    * - overpower fire and a write of one to ``OVP_STATUS`` bit 0 in one

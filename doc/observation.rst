@@ -24,7 +24,17 @@ An antenna a is eligible in a cycle when all of these hold in that cycle:
 * ``OBS_ANT_CTRL`` bit 0 of the antenna is set,
 * ``out_quiet`` of the antenna is low (not muted, not ramping and no
   overpower fault),
-* ``path_rst_n`` of the antenna is high.
+* ``path_rst_n`` of the antenna is high,
+* the antenna's capture tap has been active: its idle count is below
+  ``HDFE_OBS_TAP_IDLE`` (1,024).
+
+The idle count of antenna a is cleared in every cycle with a tap beat of a,
+in every cycle in which ``path_rst_n`` of a is low and by the engine reset,
+and otherwise counts up by one a cycle, stopping at 1,024. An antenna whose
+input has stopped, or whose DAC side holds ``tready`` low, therefore stops
+being eligible 1,024 cycles after its last tap beat, and the schedule gives
+it up as below and goes on with the other antennas. It is eligible again
+from the cycle after its next tap beat.
 
 A capture is wanted while ``OBS_CTRL`` bit 0 (continuous) is set or a
 single-shot request is pending, and the buffer is not held (see Modes and

@@ -223,6 +223,7 @@
 `define HDFE_OBS_EN_BIT      0
 `define HDFE_OBS_DELAY_LSB   16
 `define HDFE_OBS_DELAY_W     10
+`define HDFE_OBS_TAP_IDLE   1024
 
 // engine interrupt and protection status bits
 `define HDFE_IRQ_METER_LSB   20
@@ -356,6 +357,7 @@
 `define HDFE_HALT_TARGET     4'd5
 `define HDFE_AS_STATE_LSB    0
 `define HDFE_AS_HALT_BIT     4
+`define HDFE_AS_CLAIM_BIT    5
 `define HDFE_AS_REASON_LSB   8
 `define HDFE_AS_ROLLBK_LSB   16
 `define HDFE_AS_REFUSE_LSB   20
