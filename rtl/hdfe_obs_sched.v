@@ -45,6 +45,8 @@ module hdfe_obs_sched #(
   localparam [2:0] ANT_COUNT = ANT_TOTAL[2:0];
   localparam integer LAST_INDEX = NUM_ANT - 1;
   localparam [1:0] ANT_LAST = LAST_INDEX[1:0];
+  localparam integer IDLE_W = $clog2(`HDFE_OBS_TAP_IDLE + 1);
+  localparam [IDLE_W-1:0] IDLE_LIMIT = `HDFE_OBS_TAP_IDLE;
 
   // downlink pattern
   wire [NUM_ANT-1:0] tap_dl;
@@ -71,6 +73,26 @@ module hdfe_obs_sched #(
       .ev_label_lost(ev_label_lost)
   );
 
+  // tap idle counts
+  reg     [IDLE_W*NUM_ANT-1:0] idle_count_reg;
+  reg     [IDLE_W*NUM_ANT-1:0] idle_count_next;
+  wire    [       NUM_ANT-1:0] tap_idle;
+  integer                      idle_ant;
+
+  always @(*) begin
+    idle_count_next = idle_count_reg;
+    for (idle_ant = 0; idle_ant < NUM_ANT; idle_ant = idle_ant + 1)
+    if (cap_valid[idle_ant] || !path_rst_n[idle_ant])
+      idle_count_next[IDLE_W*idle_ant+:IDLE_W] = {IDLE_W{1'b0}};
+    else if (!tap_idle[idle_ant])
+      idle_count_next[IDLE_W*idle_ant+:IDLE_W] = idle_count_reg[IDLE_W*idle_ant+:IDLE_W] + 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) idle_count_reg <= {IDLE_W * NUM_ANT{1'b0}};
+    else idle_count_reg <= idle_count_next;
+  end
+
   // eligibility
   reg     [        1:0] state_reg;
   reg     [        1:0] state_next;
@@ -94,7 +116,9 @@ module hdfe_obs_sched #(
   genvar gant;
   generate
     for (gant = 0; gant < NUM_ANT; gant = gant + 1) begin : g_eligible
-      assign eligible[gant] = obs_ant_ctrl[32*gant+`HDFE_OBS_EN_BIT] & ~out_quiet[gant] & path_rst_n[gant];
+      assign tap_idle[gant] = idle_count_reg[IDLE_W*gant+:IDLE_W] >= IDLE_LIMIT;
+      assign eligible[gant] = obs_ant_ctrl[32*gant+`HDFE_OBS_EN_BIT] & ~out_quiet[gant] &
+          path_rst_n[gant] & ~tap_idle[gant];
     end
   endgenerate
 

@@ -1,3 +1,5 @@
+`include "hdfe_defs.vh"
+
 module hdfe_obs_check #(
     parameter int NUM_ANT = 4
 ) (
@@ -159,4 +161,85 @@ bind hdfe_obs_capture hdfe_obs_check #(
     .s_cap_req_ready(s_cap_req_ready),
     .s_cap_rsp_valid(s_cap_rsp_valid),
     .s_cap_rsp_err  (s_cap_rsp_err)
+);
+
+module hdfe_obs_sched_check #(
+    parameter int NUM_ANT = 4,
+    parameter int IDLE_W  = 11
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      hw_rst_n,
+    input logic [       NUM_ANT-1:0] cap_valid,
+    input logic [       NUM_ANT-1:0] path_rst_n,
+    input logic [IDLE_W*NUM_ANT-1:0] idle_count,
+    input logic [               1:0] ant_sel,
+    input logic                      settling,
+    input logic                      armed
+);
+
+  localparam int LIMIT = `HDFE_OBS_TAP_IDLE;
+
+  logic [3:0] tap_idle;
+  logic [3:0] tap_idle_reg;
+  logic [1:0] ant_sel_reg;
+  logic       rst_n_reg;
+
+  always_comb begin
+    tap_idle = 4'd0;
+    for (int a = 0; a < NUM_ANT; a++) tap_idle[a] = int'(idle_count[IDLE_W*a+:IDLE_W]) >= LIMIT;
+  end
+
+  always_ff @(posedge clk) begin
+    tap_idle_reg <= tap_idle;
+    ant_sel_reg  <= ant_sel;
+    rst_n_reg    <= rst_n;
+  end
+
+  // count rules
+  for (genvar a = 0; a < NUM_ANT; a++) begin : g_count
+    int count;
+    int expected_reg;
+
+    assign count = int'(idle_count[IDLE_W*a+:IDLE_W]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !path_rst_n[a] || cap_valid[a]) expected_reg <= 0;
+      else if (expected_reg < LIMIT) expected_reg <= expected_reg + 1;
+    end
+
+    idle_count_follows_rules :
+    assert property (@(posedge clk) disable iff (!hw_rst_n) count == expected_reg);
+  end
+
+  // an idle tap is never picked, settled on or armed
+  pick_only_active_tap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_reg && ant_sel != ant_sel_reg |-> !tap_idle_reg[ant_sel]);
+
+  settle_only_active_tap :
+  assert property (@(posedge clk) disable iff (!rst_n) settling |-> !tap_idle_reg[ant_sel]);
+
+  arm_only_active_tap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed |-> !tap_idle[ant_sel] && !tap_idle_reg[ant_sel]);
+
+  idle_tap_ends_settle :
+  assert property (@(posedge clk) disable iff (!rst_n) settling && tap_idle[ant_sel] |=> !settling);
+
+endmodule
+
+bind hdfe_obs_sched hdfe_obs_sched_check #(
+    .NUM_ANT(NUM_ANT),
+    .IDLE_W (IDLE_W)
+) u_obs_sched_check (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .hw_rst_n  (hw_rst_n),
+    .cap_valid (cap_valid),
+    .path_rst_n(path_rst_n),
+    .idle_count(idle_count_reg),
+    .ant_sel   (ant_sel),
+    .settling  (settling),
+    .armed     (armed)
 );
