@@ -636,6 +636,13 @@ The discard reason codes are 1 epoch change, 2 antenna muted or
 ramping, 3 path stall, 4 observation gap, 5 symbol that is not downlink,
 6 soft reset and 7 slot labels lost.
 
+The observation schedule takes an antenna only while ``OBS_ANT_CTRL``
+bit 0 is set, the output is neither muted nor ramping, the path is out of
+reset and the path has advanced in one of the last 1,024 cycles. An
+antenna whose input stops or whose DAC holds ``tready`` low is therefore
+skipped, and a capture that waits for it is given up, until its samples
+flow again (see the observation chapter for the exact cycles).
+
 ``OBS_STATUS`` bit 6 is set when any antenna loses a slot label, in the
 same edge as ``IRQ_STATUS`` bit 30. It is cleared by the hardware reset
 and by writing one to ``OBS_CTRL`` bit 3. A loss in the cycle of that

@@ -28,13 +28,16 @@ An antenna a is eligible in a cycle when all of these hold in that cycle:
 * the antenna's capture tap has been active: its idle count is below
   ``HDFE_OBS_TAP_IDLE`` (1,024).
 
-The idle count of antenna a is cleared in every cycle with a tap beat of a,
-in every cycle in which ``path_rst_n`` of a is low and by the engine reset,
-and otherwise counts up by one a cycle, stopping at 1,024. An antenna whose
-input has stopped, or whose DAC side holds ``tready`` low, therefore stops
-being eligible 1,024 cycles after its last tap beat, and the schedule gives
-it up as below and goes on with the other antennas. It is eligible again
-from the cycle after its next tap beat.
+The idle count of antenna a is 0 in the cycle after a cycle with a tap
+beat of a, with ``path_rst_n`` of a low or with ``rst_n`` low. In every
+other cycle it is one more than in the cycle before, stopping at 1,024.
+Between resets the antenna is therefore eligible in cycle u only if it had
+a tap beat in one of the cycles u - 1,024 to u - 1. An antenna whose input
+has stopped, or whose DAC side holds ``tready`` low, is not eligible from
+cycle t + 1,025 on, t being the cycle of its last tap beat. The schedule
+gives it up as below and goes on with the other antennas. The antenna is
+eligible again from the cycle after its next tap beat. The count has no
+effect on a capture that has started.
 
 A capture is wanted while ``OBS_CTRL`` bit 0 (continuous) is set or a
 single-shot request is pending, and the buffer is not held (see Modes and
@@ -360,14 +363,14 @@ Resets
      - buffer contents (unknown after power-up)
    * - ``rst_n`` (engine)
      - schedule state (idle, ``obs_ant_sel`` 0, switch not settled),
-       pending single-shot request, a running capture (discarded,
-       reason 6)
+       tap idle counts, pending single-shot request, a running capture
+       (discarded, reason 6)
      - slot alignment and counter, symbol indexes, slot label queues and
        losses, tag registers, ``CAP_REASON``, counters, ``OBS_STATUS``
        bits 1 and 6, buffer contents
    * - ``path_rst_n`` of antenna a
-     - the symbol index, slot label queue and label loss of a, a running
-       capture of a (discarded, reason 6)
+     - the symbol index, slot label queue, label loss and tap idle count
+       of a, a running capture of a (discarded, reason 6)
      - everything else
 
 ``rst_n`` of these modules is the AND of the hardware reset and the
