@@ -34,3 +34,10 @@ def test_obs(simulator, seed):
     directory = BUILD / f"run_ant{num_ant}_seed{seed}"
     code, log = ub.run(binary, directory, [f"+SEED={seed}"], seed)
     ub.expect_pass(code, log, PASS_LINE, forbidden=("Assertion failed",))
+
+
+def test_obs_tap_idle(simulator):
+    num_ant, binary = simulator
+    directory = BUILD / f"run_ant{num_ant}_tap_idle"
+    code, log = ub.run(binary, directory, ["+SEED=1", "+TAP_IDLE"], 1)
+    ub.expect_pass(code, log, PASS_LINE, forbidden=("Assertion failed",))

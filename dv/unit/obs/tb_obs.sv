@@ -42,6 +42,8 @@ module tb_obs;
   // antenna models
   int                                               tap_offset              [NUM_ANT];
   int                                               stall_at                [NUM_ANT];
+  int                                               stop_from               [NUM_ANT];
+  int                                               stop_to                 [NUM_ANT];
   int                                               quiet_from              [NUM_ANT];
   int                                               quiet_to                [NUM_ANT];
   logic                                             path_reset              [NUM_ANT];
@@ -97,7 +99,8 @@ module tb_obs;
   always_comb begin
     for (int a = 0; a < NUM_ANT; a++) begin
       automatic int position = tap_position(a, cyc);
-      cap_valid[a]    = !path_reset[a] && cyc != stall_at[a];
+      cap_valid[a]    = !path_reset[a] && cyc != stall_at[a] &&
+          !(cyc >= stop_from[a] && cyc < stop_to[a]);
       cap_x[64*a+:64] = x_beat(a, cyc);
       cap_u[64*a+:64] = u_beat(a, cyc);
       cap_sb[5*a+:5]  = '0;
@@ -367,6 +370,7 @@ module tb_obs;
   int expected_start = -1;
   int last_start = -1;
   logic last_settle = 1'b0;
+  logic last_keep = 1'b0;
   int settle_left = 0;
   logic [1:0] last_sel = 2'd0;
   int starts = 0;
@@ -385,8 +389,19 @@ module tb_obs;
   logic wanted;
   logic last_wanted = 1'b0;
 
+  // idle count of every capture tap
+  int tap_idle[NUM_ANT];
+
+  always @(posedge clk) begin
+    for (int a = 0; a < NUM_ANT; a++) begin
+      if (!rst_n || !path_rst_n[a] || cap_valid[a]) tap_idle[a] <= 0;
+      else if (tap_idle[a] < `HDFE_OBS_TAP_IDLE) tap_idle[a] <= tap_idle[a] + 1;
+    end
+  end
+
   function automatic logic antenna_enabled(int a);
-    return obs_ant_ctrl[32*a+`HDFE_OBS_EN_BIT] && !out_quiet[a] && path_rst_n[a];
+    return obs_ant_ctrl[32*a+`HDFE_OBS_EN_BIT] && !out_quiet[a] && path_rst_n[a] &&
+        tap_idle[a] < `HDFE_OBS_TAP_IDLE;
   endfunction
 
   assign wanted = (obs_ctrl[`HDFE_OBS_CONT_BIT] || single_pending) &&
@@ -406,6 +421,7 @@ module tb_obs;
       waiting     <= 1'b1;
       earliest    <= cyc + 1;
       last_settle <= 1'b0;
+      last_keep   <= 1'b0;
       settle_left <= 0;
       last_sel    <= 2'd0;
       last_wanted <= 1'b0;
@@ -413,6 +429,7 @@ module tb_obs;
       automatic int   from = earliest;
       automatic logic expect_now;
       last_settle <= obs_settle;
+      last_keep   <= wanted && antenna_enabled(obs_ant_sel);
       last_sel    <= obs_ant_sel;
       last_wanted <= wanted;
 
@@ -422,8 +439,10 @@ module tb_obs;
       if (obs_settle && !last_settle) begin
         settle_left <= int'(obs_settle_time) - 1;
       end else if (settle_left > 0) begin
-        if (!obs_settle) fail($sformatf("settle ended early, %0d cycles left", settle_left));
-        settle_left <= settle_left - 1;
+        // an antenna that is given up ends its settle early
+        if (!obs_settle && last_keep)
+          fail($sformatf("settle ended early, %0d cycles left", settle_left));
+        settle_left <= obs_settle ? settle_left - 1 : 0;
       end else if (obs_settle) begin
         fail("settle longer than OBS_SETTLE");
       end
@@ -625,6 +644,8 @@ module tb_obs;
     for (int a = 0; a < NUM_ANT; a++) begin
       tap_offset[a]  = 40 * a + 3;
       stall_at[a]    = -1;
+      stop_from[a]   = 0;
+      stop_to[a]     = 0;
       quiet_from[a]  = 0;
       quiet_to[a]    = 0;
       path_reset[a]  = 1'b0;
@@ -946,12 +967,164 @@ module tb_obs;
     end
   endtask
 
+  // capture tap idle counts
+  localparam int TAP_IDLE = `HDFE_OBS_TAP_IDLE;
+  localparam int FOREVER = 32'h7fff_ffff;
+
+  task automatic expect_state(int at, logic want_settle, logic want_armed, int ant, string what);
+    wait_until(at);
+    if (settling !== want_settle || armed !== want_armed || int'(ant_sel) != ant)
+      fail($sformatf(
+           "%s: settling %0b armed %0b antenna %0d, expected %0b %0b %0d",
+           what,
+           settling,
+           armed,
+           ant_sel,
+           want_settle,
+           want_armed,
+           ant
+           ));
+  endtask
+
+  // the tap of ant is idle from cycle zero on, so its count is 0 in that
+  // cycle and reaches the limit TAP_IDLE cycles later
+  task automatic expect_give_up(int ant, int zero, int first, logic from_settle, string what);
+    for (int t = first; t < zero + TAP_IDLE; t++)
+      expect_state(t, from_settle, !from_settle, ant, $sformatf("%s, count %0d", what, t - zero));
+    expect_state(zero + TAP_IDLE, from_settle, 1'b0, ant, {what, ", limit"});
+    expect_state(zero + TAP_IDLE + 1, 1'b0, 1'b0, ant, $sformatf("%s, given up", what));
+  endtask
+
+  task automatic wait_state(logic want_settle, logic want_armed, int ant, int limit);
+    int stop = cyc + limit;
+    while (cyc < stop && !(settling === want_settle && armed === want_armed && int'(ant_sel) == ant))
+      @(negedge clk);
+    if (cyc >= stop) fail($sformatf("antenna %0d not reached within the limit", ant));
+  endtask
+
+  // gaps of 1,023 and 1,024 idle cycles while armed
+  task automatic test_tap_gap();
+    logic done;
+    int   gap;
+    $display("test tap gap");
+    hardware_reset();
+    all_downlink();
+    obs_settle_time = 16'd20;
+    set_enable(0, 1'b1, 0);
+    tok[0]   = 1'b1;
+    obs_ctrl = 32'h1;
+    wait_state(1'b0, 1'b1, 0, 200);
+    // the gaps leave out a symbol start that is not a slot start
+    gap = next_slot_start(0, cyc + 10) + 10;
+    stop_from[0] = gap;
+    stop_to[0] = gap + TAP_IDLE - 1;
+    for (int t = gap; t < gap + TAP_IDLE + 100; t++) expect_state(t, 1'b0, 1'b1, 0, "gap of 1,023");
+    // the beat that ends the gap comes in the cycle the count reaches the limit
+    gap = next_slot_start(0, cyc + 10) + 10;
+    stop_from[0] = gap;
+    stop_to[0] = gap + TAP_IDLE;
+    expect_give_up(0, gap, gap, 1'b0, "gap of 1,024");
+    expect_state(gap + TAP_IDLE + 2, 1'b0, 1'b1, 0, "armed again after the beat");
+    tok[0] = 1'b0;
+    wait_event(done, 40000);
+    if (!done || cap_tag[1:0] !== 2'd0) fail("no capture after the gap");
+    stop_captures();
+  endtask
+
+  // a stopped antenna is given up, armed or settling, and skipped
+  task automatic test_tap_stop();
+    logic done;
+    int   stop;
+    $display("test tap stop");
+    hardware_reset();
+    all_downlink();
+    obs_settle_time = 16'd20;
+    for (int a = 0; a < NUM_ANT; a++) set_enable(a, 1'b1, 2 * a);
+    tok[0]   = 1'b1;
+    obs_ctrl = 32'h1;
+    wait_state(1'b0, 1'b1, 0, 200);
+    stop = cyc + 10;
+    stop_from[0] = stop;
+    stop_to[0] = FOREVER;
+    expect_give_up(0, stop, stop, 1'b0, "stopped while armed");
+    expect_state(stop + TAP_IDLE + 2, 1'b1, 1'b0, 1, "next antenna");
+    done_ants.delete();
+    for (int n = 0; n < 2 * (NUM_ANT - 1); n++) begin
+      wait_event(done, 40000);
+      if (!done) fail("capture after the stopped antenna discarded");
+      if (obs_ant_sel == 2'd0) fail("stopped antenna selected");
+    end
+    foreach (done_ants[i])
+      if (done_ants[i] != 1 + i % (NUM_ANT - 1))
+        fail($sformatf("capture %0d on antenna %0d", i, done_ants[i]));
+    stop_captures();
+    if (obs_ant_sel == 2'd0) fail("stopped antenna selected");
+    // the last capture leaves the round robin before antenna 0
+    tok[0]          = 1'b0;
+    stop_to[0]      = cyc;
+    obs_settle_time = 16'd3000;
+    wait_cycles(5);
+    obs_ctrl = 32'h1;
+    wait_state(1'b1, 1'b0, 0, 10);
+    stop = cyc + 10;
+    stop_from[0] = stop;
+    stop_to[0] = FOREVER;
+    expect_give_up(0, stop, stop, 1'b1, "stopped while settling");
+    expect_state(stop + TAP_IDLE + 2, 1'b1, 1'b0, 1, "next antenna");
+    stop_captures();
+  endtask
+
+  // path and engine resets clear the count, the next beat ends the idle
+  task automatic test_tap_resume();
+    logic done;
+    int   resume_at;
+    $display("test tap resume");
+    hardware_reset();
+    all_downlink();
+    obs_settle_time = 16'd20;
+    set_enable(0, 1'b1, 0);
+    stop_from[0] = 0;
+    stop_to[0]   = FOREVER;
+    wait_cycles(TAP_IDLE + 10);
+    obs_ctrl = 32'h1;
+    for (int n = 0; n < 3000; n++) expect_state(cyc + 1, 1'b0, 1'b0, 0, "stopped antenna in idle");
+    // path reset
+    path_reset[0] = 1'b1;
+    wait_cycles(8);
+    path_reset[0] = 1'b0;
+    resume_at = cyc;
+    expect_state(resume_at + 1, 1'b1, 1'b0, 0, "pick after the path reset");
+    expect_give_up(0, resume_at, resume_at + 21, 1'b0, "after the path reset");
+    for (int n = 0; n < 2000; n++)
+      expect_state(cyc + 1, 1'b0, 1'b0, 0, "idle after the path reset");
+    // engine reset
+    engine_reset = 1'b1;
+    wait_cycles(4);
+    engine_reset = 1'b0;
+    resume_at = cyc;
+    expect_state(resume_at + 1, 1'b1, 1'b0, 0, "pick after the engine reset");
+    expect_give_up(0, resume_at, resume_at + 21, 1'b0, "after the engine reset");
+    for (int n = 0; n < 2000; n++)
+      expect_state(cyc + 1, 1'b0, 1'b0, 0, "idle after the engine reset");
+    // the antenna is settled, so the pick after the next beat arms it at once
+    resume_at  = cyc + 10;
+    stop_to[0] = resume_at;
+    expect_state(resume_at, 1'b0, 1'b0, 0, "cycle of the beat");
+    expect_state(resume_at + 1, 1'b0, 1'b0, 0, "pick after the beat");
+    expect_state(resume_at + 2, 1'b0, 1'b1, 0, "armed after the beat");
+    wait_event(done, 40000);
+    if (!done || cap_tag[1:0] !== 2'd0) fail("no capture after the taps resumed");
+    stop_captures();
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     for (int a = 0; a < NUM_ANT; a++) begin
       stall_at[a] = -1;
+      stop_from[a] = 0;
+      stop_to[a] = 0;
       path_reset[a] = 1'b0;
       tok[a] = 1'b0;
       quiet_from[a] = 0;
@@ -960,13 +1133,19 @@ module tb_obs;
       epoch_value[a] = 0;
       bank_value[a] = 0;
     end
-    test_basic();
-    test_round_robin();
-    test_discards();
-    test_token();
-    test_alignment();
-    test_slot_edge();
-    test_bus();
+    if ($test$plusargs("TAP_IDLE")) begin
+      test_tap_gap();
+      test_tap_stop();
+      test_tap_resume();
+    end else begin
+      test_basic();
+      test_round_robin();
+      test_discards();
+      test_token();
+      test_alignment();
+      test_slot_edge();
+      test_bus();
+    end
     $display("captures started %0d, finished %0d, discarded %0d", starts, dones, discards);
     if (errors == 0) $display("TB_OBS PASS");
     else $display("TB_OBS FAIL %0d errors", errors);
