@@ -660,6 +660,11 @@ both start from one power-up value. The invariant and equal outputs are
 asserted from the cycle after the reset cycle, and SymbiYosys proves the
 miter by k-induction at depth 2.
 
+Row M22 uses the same miter with a ``M22.vh`` that holds no assertion, so
+every register of the schedule is shared and only the pick is compared,
+and it is proved with abc pdr. With a register in each copy, the tap idle
+counts made the proof of the large build run past the time limit.
+
 PA and observation models
 -------------------------
 
