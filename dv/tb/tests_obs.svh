@@ -448,6 +448,198 @@
     obs_log_regs("done");
   endtask
 
+  // idle capture taps
+
+  bit obs_idle_stop_armed;
+  bit obs_idle_acted;
+  bit obs_idle_left;
+
+  // port levels of every antenna, logged when they change
+  task automatic obs_watch_streams();
+    fork
+      begin
+        logic [3:0] level[NUM_ANT];
+        logic [3:0] now;
+        bit first;
+        first = 1'b1;
+        forever begin
+          @(posedge clk);
+          for (int a = 0; a < NUM_ANT; a++) begin
+            now = {tx_tvalid[a], tx_tready[a], dac_tvalid[a], dac_tready[a]};
+            if (first || now !== level[a]) log_event("obs_ports", $sformatf("%0d %b", a, now));
+            level[a] = now;
+          end
+          first = 1'b0;
+        end
+      end
+    join_none
+  endtask
+
+  // acts on the antenna in the cycle its pick shows at the ports: the input
+  // stops or the DAC side stalls, and a gap of OBS_GAP cycles ends by itself
+  task automatic obs_watch_pick(input int ant, input string kind, input int gap);
+    fork
+      begin
+        logic [1:0] last_sel;
+        logic last_settle;
+        bit picked;
+        last_sel = obs_ant_sel;
+        last_settle = obs_settle;
+        forever begin
+          @(posedge clk);
+          picked = obs_ant_sel == 2'(ant) &&
+              (obs_ant_sel !== last_sel || (obs_settle && !last_settle));
+          if (obs_ant_sel != 2'(ant) && last_sel == 2'(ant)) obs_idle_left = 1'b1;
+          last_sel = obs_ant_sel;
+          last_settle = obs_settle;
+          if (obs_idle_stop_armed && picked) begin
+            obs_idle_stop_armed = 1'b0;
+            log_event("obs_act", $sformatf("stop %0d %s", ant, kind));
+            if (kind == "dac") sink_stall[ant] <= 100;
+            else src_run[ant] <= 1'b0;
+            if (gap > 0) begin
+              repeat (gap) @(posedge clk);
+              log_event("obs_act", $sformatf("resume %0d", ant));
+              src_run[ant] <= 1'b1;
+              last_sel = obs_ant_sel;
+              last_settle = obs_settle;
+            end
+            obs_idle_acted = 1'b1;
+          end
+        end
+      end
+    join_none
+  endtask
+
+  int obs_idle_done;
+  int obs_idle_discards;
+
+  // one poll of the capture counters, with the registers logged on a change
+  task automatic obs_idle_poll();
+    logic [31:0] done;
+    logic [31:0] discards;
+    obs_read(`HDFE_REG_CAP_DONE, done);
+    obs_read(`HDFE_REG_CAP_DISCARD, discards);
+    if (done != obs_idle_done || discards != obs_idle_discards) obs_log_regs("done");
+    obs_idle_done = done;
+    obs_idle_discards = discards;
+    wait_cycles(40);
+  endtask
+
+  task automatic obs_idle_wait_captures(input int count);
+    int target;
+    longint limit;
+    target = obs_idle_done + count;
+    limit  = cycle + longint'(count + 1) * 3 * OBS_SLOT;
+    while (obs_idle_done < target && cycle < limit) obs_idle_poll();
+    if (obs_idle_done < target) fail($sformatf("%0d captures did not finish", count));
+  endtask
+
+  task automatic obs_idle_wait_ant(input int ant);
+    logic [31:0] tag;
+    int first;
+    longint limit;
+    first = obs_idle_done;
+    limit = cycle + longint'(NUM_ANT + 2) * 3 * OBS_SLOT;
+    tag   = '1;
+    while (cycle < limit) begin
+      obs_idle_poll();
+      obs_read(`HDFE_REG_CAP_TAG, tag);
+      if (obs_idle_done > first && tag[1:0] == 2'(ant)) break;
+    end
+    if (obs_idle_done == first || tag[1:0] != 2'(ant))
+      fail($sformatf("no capture of antenna %0d finished", ant));
+  endtask
+
+  task automatic obs_idle_wait_flag(ref bit flag, input string what);
+    longint limit;
+    limit = cycle + 4 * OBS_SLOT * NUM_ANT;
+    while (!flag && cycle < limit) obs_idle_poll();
+    if (!flag) fail($sformatf("%s did not happen", what));
+  endtask
+
+  // continuous captures on every antenna while antenna OBS_ANT stops
+  // (OBS_CASE input, dac, gap, path_reset or engine_reset)
+  task automatic obs_test_idle();
+    string kind;
+    int ant;
+    int gap;
+    if (!$value$plusargs("OBS_CASE=%s", kind)) kind = "input";
+    ant = obs_arg("OBS_ANT", NUM_ANT - 1);
+    gap = obs_arg("OBS_GAP", 0);
+    obs_idle_stop_armed = 1'b0;
+    obs_idle_acted = 1'b0;
+    obs_idle_left = 1'b0;
+    obs_idle_done = 0;
+    obs_idle_discards = 0;
+
+    wait_cycles(OBS_FLUSH);
+    for (int a = 0; a < NUM_ANT; a++) obs_start_path(a);
+    obs_slot_grid(0);
+    obs_tdd("all", '0);
+    apb_write(`HDFE_REG_OBS_SETTLE, 32'(obs_arg("SETTLE", 200)));
+    obs_enable('1, 0);
+    apb_poll(`HDFE_REG_OBS_STATUS, OBS_ST_ALIGNED, OBS_ST_ALIGNED, 2 * OBS_SLOT);
+    obs_watch_ports();
+    obs_watch_streams();
+    obs_watch_pick(ant, kind, gap);
+    obs_log_regs("start");
+
+    // the antenna has been idle for longer than the limit before captures begin
+    if (kind == "engine_reset") begin
+      stream(ant, 1'b0);
+      log_event("obs_act", $sformatf("stop %0d input", ant));
+      wait_cycles(2 * `HDFE_OBS_TAP_IDLE);
+    end else begin
+      obs_idle_stop_armed = 1'b1;
+    end
+    apb_write(`HDFE_REG_OBS_CTRL, OBS_CONT);
+
+    case (kind)
+      "input", "dac": begin
+        obs_idle_wait_flag(obs_idle_acted, "the stop at the pick");
+        obs_idle_wait_captures(2);
+        log_event("obs_act", $sformatf("resume %0d", ant));
+        if (kind == "dac") set_stall(ant, 0);
+        else stream(ant, 1'b1);
+        obs_idle_wait_ant(ant);
+      end
+      "gap": begin
+        obs_idle_wait_flag(obs_idle_acted, "the gap at the pick");
+        obs_idle_wait_ant(ant);
+      end
+      "path_reset": begin
+        obs_idle_wait_flag(obs_idle_acted, "the stop at the pick");
+        obs_idle_wait_flag(obs_idle_left, "the switch away from the antenna");
+        wait_cycles(500);
+        apb_write(`HDFE_REG_SOFT_RESET, 32'h1 << ant);
+        wait_cycles(100);
+        apb_write(`HDFE_REG_SOFT_RESET, 32'h0);
+        obs_idle_wait_captures(1);
+        log_event("obs_act", $sformatf("resume %0d", ant));
+        stream(ant, 1'b1);
+        log_event("obs_act", $sformatf("unmute %0d", ant));
+        obs_commit(ant, `HDFE_MODE_SAMPLE, 1'b0);
+        obs_idle_wait_ant(ant);
+      end
+      "engine_reset": begin
+        obs_idle_wait_captures(1);
+        wait_cycles(3000);
+        apb_write(`HDFE_REG_SOFT_RESET, OBS_ENGINE);
+        wait_cycles(20);
+        apb_write(`HDFE_REG_SOFT_RESET, 32'h0);
+        obs_idle_wait_captures(1);
+        log_event("obs_act", $sformatf("resume %0d", ant));
+        stream(ant, 1'b1);
+        obs_idle_wait_ant(ant);
+      end
+      default: fail($sformatf("unknown case %s", kind));
+    endcase
+    obs_idle_wait_captures(1);
+    apb_write(`HDFE_REG_OBS_CTRL, 32'h0);
+    obs_log_regs("end");
+  endtask
+
   task automatic obs_dispatch(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -457,6 +649,7 @@
       "obs_rotation": obs_test_rotation();
       "obs_tdd": obs_test_tdd();
       "obs_race": obs_test_race();
+      "obs_idle": obs_test_idle();
       default: found = 1'b0;
     endcase
   endtask
