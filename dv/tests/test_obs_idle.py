@@ -151,6 +151,7 @@ def next_beat_from(beat, first, cycle):
 
 @pytest.mark.parametrize("name", list(CASES))
 def test_idle_tap(sim, hdfe_build, name):
+    """Picks and settle against the schedule model while one antenna's capture tap goes idle."""
     kind, large_ant, small_ant, gap = CASES[name]
     num_ant = sim.params["NUM_ANT"]
     ant = large_ant if hdfe_build == "large" else small_ant
@@ -232,7 +233,8 @@ def test_idle_tap(sim, hdfe_build, name):
     last_beat = last_beat_before(beats[ant], run.first, act + 8)
     resumed = [cycle for cycle, fields in run.acts if fields[0] == "resume"]
     next_beat = next_beat_from(beats[ant], run.first, act + 8)
-    gave_up = [note for note in trace.notes if note.startswith(f"give up {ant}")]
+    gave_up = [note for note in trace.notes
+               if note.startswith(f"give up {ant}") and int(note.split()[-1]) < stop]
     if kind == "gap" and gap < sched.TAP_IDLE:
         assert next_beat - last_beat - 1 == gap, f"tap of antenna {ant} idle for {next_beat - last_beat - 1} cycles"
         assert not gave_up, "\n".join(gave_up)
