@@ -558,8 +558,30 @@
     if (!flag) fail($sformatf("%s did not happen", what));
   endtask
 
+  // stops the input so that the antenna's tap has been idle for the limit
+  // half way through the settle that follows the capture of the antenna before it
+  task automatic obs_idle_stop_settling(input int ant);
+    logic [31:0] status;
+    longint started;
+    longint limit;
+    int previous;
+    previous = (ant + NUM_ANT - 1) % NUM_ANT;
+    limit = cycle + longint'(NUM_ANT + 1) * 3 * OBS_SLOT;
+    status = '0;
+    while (!(status[0] && obs_ant_sel == 2'(previous)) && cycle < limit)
+      obs_read(`HDFE_REG_OBS_STATUS, status);
+    if (!status[0]) fail($sformatf("no capture of antenna %0d started", previous));
+    started = cycle;
+    while (cycle < started + OBS_SIGNAL_BEATS * 2 + 1 - `HDFE_OBS_TAP_IDLE +
+           obs_arg("SETTLE", 200) / 2 - 2)
+      @(posedge clk);
+    log_event("obs_act", $sformatf("stop %0d settle", ant));
+    src_run[ant] <= 1'b0;
+    @(posedge clk);
+  endtask
+
   // continuous captures on every antenna while antenna OBS_ANT stops
-  // (OBS_CASE input, dac, gap, path_reset or engine_reset)
+  // (OBS_CASE input, dac, settle, gap, path_reset or engine_reset)
   task automatic obs_test_idle();
     string kind;
     int ant;
@@ -590,14 +612,15 @@
       stream(ant, 1'b0);
       log_event("obs_act", $sformatf("stop %0d input", ant));
       wait_cycles(2 * `HDFE_OBS_TAP_IDLE);
-    end else begin
+    end else if (kind != "settle") begin
       obs_idle_stop_armed = 1'b1;
     end
     apb_write(`HDFE_REG_OBS_CTRL, OBS_CONT);
 
     case (kind)
-      "input", "dac": begin
-        obs_idle_wait_flag(obs_idle_acted, "the stop at the pick");
+      "input", "dac", "settle": begin
+        if (kind == "settle") obs_idle_stop_settling(ant);
+        else obs_idle_wait_flag(obs_idle_acted, "the stop at the pick");
         obs_idle_wait_captures(2);
         log_event("obs_act", $sformatf("resume %0d", ant));
         if (kind == "dac") set_stall(ant, 0);

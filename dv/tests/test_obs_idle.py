@@ -23,6 +23,7 @@ UNMUTE_WINDOW = 3000
 CASES = {
     "input": ("input", 3, 1, 0),
     "dac": ("dac", 1, 0, 0),
+    "settle": ("settle", 2, 1, 0),
     "gap_1023": ("gap", 1, 1, 1023),
     "gap_1024": ("gap", 2, 1, 1024),
     "path_reset": ("path_reset", 2, 1, 0),
@@ -238,6 +239,8 @@ def test_idle_tap(sim, hdfe_build, name):
     if kind == "gap" and gap < sched.TAP_IDLE:
         assert next_beat - last_beat - 1 == gap, f"tap of antenna {ant} idle for {next_beat - last_beat - 1} cycles"
         assert not gave_up, "\n".join(gave_up)
+        index = next_beat - run.first
+        assert trace.state[index] == sched.ARMED and trace.sel[index] == ant, "the gap did not end while armed"
         after = [c.ant for c in finished if c.start > act]
         assert after and after[0] == ant, f"captures after the gap: {after}"
     elif kind == "gap":
@@ -247,7 +250,8 @@ def test_idle_tap(sim, hdfe_build, name):
         release = run.first + int(np.nonzero(engine_reset)[0][-1]) + 1
         assert gave_up == [f"give up {ant} armed in cycle {release + sched.TAP_IDLE}"], notes
     else:
-        assert gave_up and gave_up[0] == f"give up {ant} armed in cycle {last_beat + sched.TAP_IDLE + 1}", notes
+        state = "settling" if kind == "settle" else "armed"
+        assert gave_up and gave_up[0] == f"give up {ant} {state} in cycle {last_beat + sched.TAP_IDLE + 1}", notes
     if kind != "gap":
         assert resumed, "the antenna did not resume"
 
