@@ -565,12 +565,18 @@
     longint started;
     longint limit;
     int previous;
+    bit selected;
     previous = (ant + NUM_ANT - 1) % NUM_ANT;
     limit = cycle + longint'(NUM_ANT + 1) * 3 * OBS_SLOT;
+    // the switch holds still while a capture runs, so a running capture seen
+    // after the previous antenna was selected is that antenna's
     status = '0;
-    while (!(status[0] && obs_ant_sel == 2'(previous)) && cycle < limit)
+    selected = 1'b0;
+    while (!(status[0] && selected) && cycle < limit) begin
+      selected = obs_ant_sel == 2'(previous);
       obs_read(`HDFE_REG_OBS_STATUS, status);
-    if (!status[0]) fail($sformatf("no capture of antenna %0d started", previous));
+    end
+    if (!status[0] || !selected) fail($sformatf("no capture of antenna %0d started", previous));
     started = cycle;
     while (cycle < started + OBS_SIGNAL_BEATS * 2 + 1 - `HDFE_OBS_TAP_IDLE +
            obs_arg("SETTLE", 200) / 2 - 2)
@@ -619,8 +625,12 @@
 
     case (kind)
       "input", "dac", "settle": begin
-        if (kind == "settle") obs_idle_stop_settling(ant);
-        else obs_idle_wait_flag(obs_idle_acted, "the stop at the pick");
+        if (kind == "settle") begin
+          obs_idle_stop_settling(ant);
+          obs_idle_poll();
+        end else begin
+          obs_idle_wait_flag(obs_idle_acted, "the stop at the pick");
+        end
         obs_idle_wait_captures(2);
         log_event("obs_act", $sformatf("resume %0d", ant));
         if (kind == "dac") set_stall(ant, 0);
