@@ -201,9 +201,10 @@ Top-level tests
        capture with reason 7, no capture finishing while labels are lost,
        and the label queue against its model
    * - ``test_obs_idle.py``
-     - continuous captures while one antenna's input stops, its DAC side
-       holds ``tready`` low, its input pauses for 1,023 and 1,024 cycles,
-       its path is reset or the engine is reset, with ``obs_ant_sel`` and
+     - continuous captures while one antenna's input stops when it is
+       picked or while the switch settles on it, its DAC side holds
+       ``tready`` low, its input pauses for 1,023 and 1,024 cycles, its path
+       is reset or the engine is reset, with ``obs_ant_sel`` and
        ``obs_settle`` cycle by cycle against the schedule model in
        ``dv/model/hdfe_model_obs_sched.py`` and a capture of the antenna
        after it resumes
