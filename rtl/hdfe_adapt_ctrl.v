@@ -15,6 +15,7 @@ module hdfe_adapt_ctrl #(
     input  wire [                         NUM_ANT-1:0] path_rst_n,
     input  wire [                      NUM_ANT*32-1:0] epoch,
     input  wire [                         NUM_ANT-1:0] act_bank,
+    input  wire [                         NUM_ANT-1:0] work_bank,
     input  wire                                        capture_done,
     input  wire [                                 1:0] capture_ant,
     input  wire [                                31:0] capture_epoch,
@@ -169,8 +170,7 @@ module hdfe_adapt_ctrl #(
       .product  (product)
   );
 
-  // The builder keeps its claim until the last flip has passed the actuator,
-  // so a build waits for it to be free.
+  // the builder is free again from its last flip request
   wire               build_go = live & in_build & build_wait_reg & ~build_busy;
 
   // phase sequence
@@ -199,6 +199,8 @@ module hdfe_adapt_ctrl #(
     end
     if (build_end) run_end = 1'b1;
   end
+
+  wire run_stop = proc_reg & (cancel | run_end);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -294,9 +296,11 @@ module hdfe_adapt_ctrl #(
           .clk              (clk),
           .rst_n            (rst_n),
           .hw_rst_n         (hw_rst_n),
+          .path_live        (path_rst_n[slot]),
           .owned            (owned[slot]),
           .epoch            (epoch[slot*32+:32]),
           .act_bank         (act_bank[slot]),
+          .work_bank        (work_bank[slot]),
           .rollback_limit   (limits[`HDFE_LIM_ROLLBK_LSB+:`HDFE_LIM_COUNT_W]),
           .refuse_limit     (limits[`HDFE_LIM_REFUSE_LSB+:`HDFE_LIM_COUNT_W]),
           .take_eval        (mine & take_eval),
@@ -312,6 +316,10 @@ module hdfe_adapt_ctrl #(
           .take_flip        (mine & take_flip),
           .flip_err         (err_reg),
           .flip_latency     (cycles_reg),
+          .claim_start      (mine & build_start_reg),
+          .claim_bank       (~cap_bank_reg),
+          .run_stop         (mine & run_stop),
+          .bld_flip_req     (bld_flip_req[slot]),
           .eng_flip_req     (ant_flip_req[slot]),
           .eng_flip_epoch   (ant_flip_epoch[slot*32+:32]),
           .eng_flip_bank    (ant_flip_bank[slot]),

@@ -4,9 +4,11 @@ module hdfe_adapt_ctrl_ant (
     input  wire                                clk,
     input  wire                                rst_n,
     input  wire                                hw_rst_n,
+    input  wire                                path_live,
     input  wire                                owned,
     input  wire [                        31:0] epoch,
     input  wire                                act_bank,
+    input  wire                                work_bank,
     input  wire [       `HDFE_LIM_COUNT_W-1:0] rollback_limit,
     input  wire [       `HDFE_LIM_COUNT_W-1:0] refuse_limit,
     input  wire                                take_eval,
@@ -22,6 +24,10 @@ module hdfe_adapt_ctrl_ant (
     input  wire                                build_saturated,
     input  wire [              `HDFE_FP_W-1:0] flip_err,
     input  wire [                        31:0] flip_latency,
+    input  wire                                claim_start,
+    input  wire                                claim_bank,
+    input  wire                                run_stop,
+    input  wire                                bld_flip_req,
     output wire                                eng_flip_req,
     output wire [                        31:0] eng_flip_epoch,
     output wire                                eng_flip_bank,
@@ -151,6 +157,44 @@ module hdfe_adapt_ctrl_ant (
     end
   end
 
+  // Bank claim, kept through the engine reset once the flip is requested,
+  // because the commit engine may still land that flip.
+  reg claim_reg;
+  reg claim_bank_reg;
+  reg requested_reg;
+  reg landed_reg;
+
+  wire claim_shown = landed_reg & (work_bank == claim_bank_reg);
+  wire claim_end = eng_flip_refused | claim_shown;
+
+  always @(posedge clk) begin
+    if (!hw_rst_n || !path_live) begin
+      claim_reg     <= 1'b0;
+      requested_reg <= 1'b0;
+      landed_reg    <= 1'b0;
+    end else if (claim_start) begin
+      claim_reg      <= 1'b1;
+      claim_bank_reg <= claim_bank;
+      requested_reg  <= 1'b0;
+      landed_reg     <= 1'b0;
+    end else if (requested_reg) begin
+      if (claim_end) begin
+        claim_reg     <= 1'b0;
+        requested_reg <= 1'b0;
+        landed_reg    <= 1'b0;
+      end else if (eng_flip_done) begin
+        landed_reg <= 1'b1;
+      end
+    end else if (claim_reg) begin
+      if (bld_flip_req) begin
+        claim_reg     <= ~eng_flip_refused;
+        requested_reg <= ~eng_flip_refused;
+      end else if (!rst_n || run_stop) begin
+        claim_reg <= 1'b0;
+      end
+    end
+  end
+
   // status counters, kept through the engine reset
   reg  [FP_W-1:0] err_reg;
   reg  [    31:0] iter_reg;
@@ -196,6 +240,7 @@ module hdfe_adapt_ctrl_ant (
     stat_word = 32'd0;
     stat_word[`HDFE_AS_STATE_LSB+:STATE_W] = state_reg;
     stat_word[`HDFE_AS_HALT_BIT] = halted_reg;
+    stat_word[`HDFE_AS_CLAIM_BIT] = claim_reg;
     stat_word[`HDFE_AS_REASON_LSB+:REASON_W] = reason_reg;
     stat_word[`HDFE_AS_ROLLBK_LSB+:COUNT_W] = rollbacks_reg;
     stat_word[`HDFE_AS_REFUSE_LSB+:COUNT_W] = refusals_reg;
@@ -204,7 +249,7 @@ module hdfe_adapt_ctrl_ant (
   assign eng_flip_req = req_reg;
   assign eng_flip_epoch = req_epoch_reg;
   assign eng_flip_bank = req_bank_reg;
-  assign ready = active & ((state_reg == `HDFE_ITER_IDLE) | in_eval);
+  assign ready = active & ~claim_reg & ((state_reg == `HDFE_ITER_IDLE) | in_eval);
   assign evaluating = in_eval;
   assign ref_err = ref_err_reg;
   assign ev_halt = ev_halt_reg;

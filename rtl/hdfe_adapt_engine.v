@@ -204,6 +204,7 @@ module hdfe_adapt_engine #(
       .path_rst_n      (path_rst_n),
       .epoch           (epoch),
       .act_bank        (act_bank),
+      .work_bank       (bld_work_bank),
       .capture_done    (capture_done),
       .capture_ant     (capture_ant),
       .capture_epoch   (capture_epoch),

@@ -74,3 +74,9 @@ def iter_sim(hdfe_build):
 def test_adapt_iteration(iter_sim, seed):
     code, log = ub.run(iter_sim, iter_sim.parent, [f"+seed={seed}", "+STEPS=400"], seed, log=f"seed{seed}.log")
     ub.expect_pass(code, log, "tb_adapt_iter: PASS")
+
+
+def test_adapt_claim(iter_sim):
+    """Bank claim: a waiting flip holds only its antenna; refusal, engine and path resets end it by the rules."""
+    code, log = ub.run(iter_sim, iter_sim.parent, ["+seed=5", "+CLAIM"], 5, log="claim.log")
+    ub.expect_pass(code, log, "tb_adapt_iter: PASS")

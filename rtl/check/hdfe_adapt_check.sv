@@ -1,3 +1,5 @@
+`include "hdfe_defs.vh"
+
 module hdfe_adapt_ctrl_check #(
     parameter int NUM_ANT = 4
 ) (
@@ -83,6 +85,116 @@ module hdfe_adapt_ctrl_check #(
   ) |-> mat_cycles == $past(
       mat_cycles
   ) + 1 || mat_cycles == 32'hffff_ffff);
+
+endmodule
+
+module hdfe_adapt_ant_check (
+    input logic clk,
+    input logic rst_n,
+    input logic hw_rst_n,
+    input logic path_live,
+    input logic claim,
+    input logic requested,
+    input logic landed,
+    input logic claim_bank,
+    input logic work_bank,
+    input logic claim_start,
+    input logic run_stop,
+    input logic bld_flip_req,
+    input logic eng_flip_done,
+    input logic eng_flip_refused,
+    input logic ready,
+    input logic stat_claim
+);
+
+  logic shown;
+  logic requested_end;
+  logic build_end;
+
+  assign shown = landed && (work_bank == claim_bank);
+  assign requested_end = requested && (eng_flip_refused || shown);
+  assign build_end = !requested && !bld_flip_req && (!rst_n || run_stop);
+
+  // bank claim
+  status_shows_claim :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) stat_claim == claim);
+
+  not_ready_while_claimed :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) claim |-> !ready);
+
+  no_build_on_a_claim :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) claim_start |-> !claim);
+
+  claim_rises_at_start :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) $rose(claim) |-> $past(claim_start));
+
+  claim_falls_on_its_events :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) $fell(claim) |-> $past(
+      !hw_rst_n || !path_live || eng_flip_refused || requested_end || build_end
+  ));
+
+  request_under_claim :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) bld_flip_req |-> claim && !requested);
+
+  engine_reset_keeps_request :
+  assert property (@(posedge clk) disable iff (!hw_rst_n)
+      claim && requested && !rst_n && path_live && !requested_end |=> claim);
+
+  engine_reset_ends_build_claim :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) claim && !requested && !rst_n |=> !claim);
+
+  path_reset_ends_claim :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) !path_live |=> !claim);
+
+  landing_seen :
+  assert property (@(posedge clk) disable iff (!hw_rst_n)
+      claim && requested && path_live && !requested_end && eng_flip_done |=> claim && landed);
+
+endmodule
+
+module hdfe_adapt_claim_check #(
+    parameter int NUM_ANT = 4
+) (
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         abort,
+    input logic [                                  1:0] proc_ant,
+    input logic                                         build_start,
+    input logic                                         build_claim,
+    input logic [                          NUM_ANT-1:0] bld_req_valid,
+    input logic                                         bld_req_write,
+    input logic [                          NUM_ANT-1:0] bld_flip_req,
+    input logic [NUM_ANT*`HDFE_ADAPT_STAT_REGS*32-1:0] adapt_stat
+);
+
+  localparam int STAT_W = `HDFE_ADAPT_STAT_REGS * 32;
+
+  logic [NUM_ANT-1:0] claim;
+  logic [        3:0] claim_all;
+
+  always_comb begin
+    for (int a = 0; a < NUM_ANT; a++) claim[a] = adapt_stat[a*STAT_W+`HDFE_AS_CLAIM_BIT];
+  end
+
+  assign claim_all = 4'(claim);
+
+  // builder traffic against the antenna claims
+  write_under_bank_claim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((bld_req_valid & ~claim) == '0) || !bld_req_write)
+  else $error("builder write to an antenna whose bank is not claimed");
+
+  flip_under_bank_claim :
+  assert property (@(posedge clk) disable iff (!rst_n) (bld_flip_req & ~claim) == '0)
+  else $error("flip request of an antenna whose bank is not claimed");
+
+  no_build_on_claimed_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) build_start |-> !claim_all[proc_ant])
+  else $error("build started for an antenna whose bank is claimed");
+
+  builder_claim_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) build_claim && !abort |-> claim_all[proc_ant])
+  else $error("builder claim without the antenna's claim");
 
 endmodule
 
@@ -191,4 +303,38 @@ bind hdfe_obs_capture hdfe_adapt_cap_check u_adapt_cap_check (
     .s_cap_req_ready(s_cap_req_ready),
     .s_cap_rsp_valid(s_cap_rsp_valid),
     .s_cap_rsp_err  (s_cap_rsp_err)
+);
+
+bind hdfe_adapt_ctrl_ant hdfe_adapt_ant_check u_ant_check (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .hw_rst_n        (hw_rst_n),
+    .path_live       (path_live),
+    .claim           (claim_reg),
+    .requested       (requested_reg),
+    .landed          (landed_reg),
+    .claim_bank      (claim_bank_reg),
+    .work_bank       (work_bank),
+    .claim_start     (claim_start),
+    .run_stop        (run_stop),
+    .bld_flip_req    (bld_flip_req),
+    .eng_flip_done   (eng_flip_done),
+    .eng_flip_refused(eng_flip_refused),
+    .ready           (ready),
+    .stat_claim      (stat[`HDFE_AS_CLAIM_BIT])
+);
+
+bind hdfe_adapt_engine hdfe_adapt_claim_check #(
+    .NUM_ANT(NUM_ANT)
+) u_claim_check (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .abort        (abort),
+    .proc_ant     (proc_ant),
+    .build_start  (build_start),
+    .build_claim  (build_claim),
+    .bld_req_valid(bld_req_valid),
+    .bld_req_write(bld_req_write),
+    .bld_flip_req (bld_flip_req),
+    .adapt_stat   (adapt_stat)
 );

@@ -4,12 +4,16 @@ module tb_adapt_iter;
 
   localparam int STAT_REGS = 9;
   localparam int FLIGHT = 24;
+  localparam int SHOW = 12;
   localparam logic [31:0] MARGIN = 32'h3fa0_0000;
   localparam logic [31:0] CEILING = 32'h4100_0000;
   localparam int SAT_LIMIT = 64;
 
   logic clk = 0;
   logic rst_n = 0;
+  logic eng_soft_n = 1;
+  logic [NUM_ANT-1:0] path_rst_n = '1;
+  wire eng_rst_n = rst_n & eng_soft_n;
   longint cycle = 0;
   int errors = 0;
 
@@ -55,7 +59,17 @@ module tb_adapt_iter;
   end
 
   always @(negedge clk) begin
-    for (int a = 0; a < NUM_ANT; a++) accept[a] = !hold[a] && $urandom_range(99) < accept_pct;
+    for (int a = 0; a < NUM_ANT; a++)
+      accept[a] = path_rst_n[a] && !hold[a] && $urandom_range(99) < accept_pct;
+  end
+
+  // the actuator's bank select follows the live bank SHOW cycles later
+  logic [NUM_ANT-1:0] bank_line[SHOW];
+  wire  [NUM_ANT-1:0] work_bank = bank_line[SHOW-1];
+
+  always @(posedge clk) begin
+    for (int i = SHOW - 1; i > 0; i--) bank_line[i] <= rst_n ? bank_line[i-1] : '0;
+    bank_line[0] <= rst_n ? act_bank : '0;
   end
 
   genvar g;
@@ -71,7 +85,7 @@ module tb_adapt_iter;
       hdfe_commit_engine u_commit (
           .clk             (clk),
           .rst_n           (rst_n),
-          .path_rst_n      (1'b1),
+          .path_rst_n      (path_rst_n[g]),
           .time_count      (time_count),
           .req_valid       (sw_req[g]),
           .req_mode        (2'd2),
@@ -112,24 +126,26 @@ module tb_adapt_iter;
   logic [31:0] capture_epoch = 0;
   logic capture_bank = 0;
   logic align_done = 0, align_fail = 0, acc_done = 0, solve_done = 0, solve_refused = 0;
-  logic build_done = 0;
   logic [31:0] align_err = 0;
   logic [31:0] build_sat = 0;
   logic build_built = 0, build_stale = 0, build_saturated = 0;
-  logic [NUM_ANT-1:0] bld_flip_req = '0;
+  logic [NUM_ANT-1:0] bld_flip_req_reg = '0;
+  logic build_done_reg = 0;
   logic [31:0] bld_flip_epoch = 0;
   logic bld_flip_bank = 0;
   wire [31:0] build_epoch;
   wire build_bank;
   int build_wait = -1;
-  int build_claim = -1;
   int build_ant = 0;
-  wire build_busy = build_wait >= 0 || build_claim >= 0;
+  // the builder is free from its flip request on
+  wire build_busy = build_wait >= 0;
   logic [31:0] limits;
   wire processing;
   wire [1:0] proc_ant;
   wire [3:0] phase;
   wire abort;
+  wire [NUM_ANT-1:0] bld_flip_req = bld_flip_req_reg & {NUM_ANT{eng_rst_n & ~abort}};
+  wire build_done = build_done_reg & eng_rst_n & ~abort;
   wire align_start, acc_start, solve_start, build_start;
   wire [NUM_ANT-1:0] busy_ant;
   wire [31:0] eng_status;
@@ -142,7 +158,7 @@ module tb_adapt_iter;
       .NUM_ANT(NUM_ANT)
   ) u_ctrl (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (eng_rst_n),
       .hw_rst_n        (rst_n),
       .matrix_only     (1'b0),
       .margin          (MARGIN),
@@ -150,9 +166,10 @@ module tb_adapt_iter;
       .limits          (limits),
       .adapt_en        (adapt_en),
       .eng_owner       (eng_owner),
-      .path_rst_n      ('1),
+      .path_rst_n      (path_rst_n),
       .epoch           (epoch),
       .act_bank        (act_bank),
+      .work_bank       (work_bank),
       .capture_done    (capture_done),
       .capture_ant     (capture_ant),
       .capture_epoch   (capture_epoch),
@@ -210,11 +227,9 @@ module tb_adapt_iter;
     align_done <= 0;
     acc_done   <= 0;
     solve_done <= 0;
-    build_done <= 0;
-    bld_flip_req <= '0;
-    if (build_claim >= 0 && (eng_flip_done[build_claim] || eng_flip_refused[build_claim]))
-      build_claim <= -1;
-    if (!rst_n || abort) begin
+    build_done_reg <= 0;
+    bld_flip_req_reg <= '0;
+    if (!eng_rst_n || abort) begin
       align_wait <= -1;
       acc_wait   <= -1;
       solve_wait <= -1;
@@ -249,7 +264,7 @@ module tb_adapt_iter;
       else if (build_wait == 0) begin
         // the builder's own ending: saturated, stale or built with a flip request
         build_wait <= -1;
-        build_done <= 1;
+        build_done_reg <= 1;
         build_sat  <= 32'(sat_next);
         build_saturated <= sat_next > SAT_LIMIT;
         build_stale <= sat_next <= SAT_LIMIT &&
@@ -258,10 +273,9 @@ module tb_adapt_iter;
             epoch[build_ant*32+:32] == build_epoch && act_bank[build_ant] == build_bank;
         if (sat_next <= SAT_LIMIT && epoch[build_ant*32+:32] == build_epoch &&
             act_bank[build_ant] == build_bank) begin
-          bld_flip_req[build_ant] <= 1;
+          bld_flip_req_reg[build_ant] <= 1;
           bld_flip_epoch <= build_epoch;
           bld_flip_bank <= build_bank;
-          build_claim <= build_ant;
         end
       end
     end
@@ -274,6 +288,7 @@ module tb_adapt_iter;
   longint last_req_cycle[NUM_ANT];
   int lands[NUM_ANT];
   int refusals_seen[NUM_ANT];
+  bit claim_at_refusal[NUM_ANT];
   int ev_halts = 0, ev_rollbacks = 0, ev_refusals = 0;
 
   always @(posedge clk) begin
@@ -306,7 +321,10 @@ module tb_adapt_iter;
           last_req_cycle[a] = cycle;
         end
         if (eng_flip_done[a]) lands[a]++;
-        if (eng_flip_refused[a]) refusals_seen[a]++;
+        if (eng_flip_refused[a]) begin
+          refusals_seen[a]++;
+          claim_at_refusal[a] = adapt_stat[a*STAT_REGS*32+5];
+        end
       end
       if (ev_engine[0]) ev_halts++;
       if (ev_engine[2]) ev_refusals++;
@@ -591,6 +609,211 @@ module tb_adapt_iter;
     if (stat_word(a, 8) != m_stale[a])
       fail($sformatf("antenna %0d: ADAPT_STALE %0d, expected %0d", a, stat_word(a, 8), m_stale[a]));
     if (stat_word(a, 6) < stat_word(a, 5)) fail("ADAPT_LAT_MAX below ADAPT_LAT");
+    if (s[5]) fail($sformatf("antenna %0d: bank claim held between captures", a));
+  endtask
+
+  // directed bank claim cases
+  function automatic bit claim_of(input int a);
+    logic [31:0] s = stat_word(a, 0);
+    return s[5];
+  endfunction
+
+  function automatic int state_of(input int a);
+    logic [31:0] s = stat_word(a, 0);
+    return int'(s[2:0]);
+  endfunction
+
+  task automatic fresh();
+    rst_n = 0;
+    hold = '0;
+    path_rst_n = '1;
+    eng_soft_n = 1;
+    wait_cycles(4);
+    for (int a = 0; a < NUM_ANT; a++) begin
+      m_state[a] = M_IDLE;
+      m_rollbacks[a] = 0;
+      m_refusals[a] = 0;
+      m_halted[a] = 0;
+      m_reason[a] = 0;
+      m_iter[a] = 0;
+      m_refuse_count[a] = 0;
+      m_rollback_count[a] = 0;
+      m_stale[a] = 0;
+    end
+    rst_n = 1;
+    wait_cycles(4);
+    for (int a = 0; a < NUM_ANT; a++) set_enable(a, 1);
+  endtask
+
+  task automatic capture(input int a);
+    @(negedge clk);
+    capture_done = 1;
+    capture_ant = 2'(a);
+    capture_epoch = epoch[a*32+:32];
+    capture_bank = act_bank[a];
+    @(negedge clk);
+    capture_done = 0;
+  endtask
+
+  // a capture whose build ends with a flip request, and the bank it wrote
+  task automatic built_capture(input int a, output logic written);
+    int reqs_before = flip_reqs[a];
+    int timeout = 3000;
+    wait_idle();
+    err_next = to_fp32(0.5);
+    refuse_next = 0;
+    sat_next = 0;
+    written = ~act_bank[a];
+    capture(a);
+    if (!processing) fail($sformatf("antenna %0d: capture not processed", a));
+    while (flip_reqs[a] == reqs_before && timeout > 0) begin
+      @(negedge clk);
+      timeout--;
+    end
+    if (timeout == 0) fail($sformatf("antenna %0d: no flip request", a));
+    m_iter[a]++;
+    wait_idle();
+    if (!claim_of(a)) fail($sformatf("antenna %0d: no claim after the flip request", a));
+  endtask
+
+  task automatic expect_not_processed(input int a);
+    wait_idle();
+    capture(a);
+    if (processing) fail($sformatf("antenna %0d: capture processed under the claim", a));
+    wait_idle();
+  endtask
+
+  // the claim holds until the actuator shows the written bank and falls in the next cycle
+  task automatic expect_claim_to_bank(input int a, input logic written);
+    int timeout = 3000;
+    while (work_bank[a] !== written && timeout > 0) begin
+      if (!claim_of(a)) begin
+        fail($sformatf("antenna %0d: claim fell before the actuator showed bank %0d", a, written));
+        return;
+      end
+      @(negedge clk);
+      timeout--;
+    end
+    if (timeout == 0) fail($sformatf("antenna %0d: bank %0d never shown", a, written));
+    if (!claim_of(a)) fail($sformatf("antenna %0d: claim fell before the bank was shown", a));
+    @(negedge clk);
+    if (claim_of(a)) fail($sformatf("antenna %0d: claim held after the bank was shown", a));
+  endtask
+
+  task automatic claim_cases();
+    logic written;
+    logic other_written;
+    int refused_before;
+    int reqs_before;
+    int timeout;
+
+    // a flip that waits for samples holds its own antenna only
+    fresh();
+    hold[0] = 1;
+    built_capture(0, written);
+    wait_cycles(100);
+    if (!claim_of(0) || state_of(0) != 1) fail("waiting flip: claim or state 1 missing");
+    if (!g_ant[0].u_commit.eng_pending_reg) fail("waiting flip: engine flip not pending");
+    expect_not_processed(0);
+    built_capture(1, other_written);
+    expect_claim_to_bank(1, other_written);
+    if (state_of(1) != 2) fail("other antenna: state 2 expected after its landing");
+    if (!claim_of(0)) fail("waiting flip: claim lost while the other antenna ran");
+    hold[0] = 0;
+    expect_claim_to_bank(0, written);
+    if (state_of(0) != 2) fail("waiting flip: state 2 expected after the landing");
+    check_antenna(0);
+
+    // refused at landing by a software commit on the same sample
+    fresh();
+    hold[0] = 1;
+    built_capture(0, written);
+    sw_commit(0);
+    wait_cycles(4);
+    refused_before = refusals_seen[0];
+    hold[0] = 0;
+    timeout = 3000;
+    while (refusals_seen[0] == refused_before && timeout > 0) begin
+      if (!claim_of(0)) begin
+        fail("refused flip: claim fell before the refusal");
+        break;
+      end
+      @(negedge clk);
+      timeout--;
+    end
+    if (timeout == 0) fail("refused flip: never refused");
+    if (!claim_at_refusal[0]) fail("refused flip: claim fell before the refusal cycle");
+    if (claim_of(0)) fail("refused flip: claim held after the refusal");
+    m_stale[0]++;
+    wait_cycles(FLIGHT + 4);
+    if (state_of(0) != 0) fail("refused flip: state 0 expected");
+    check_antenna(0);
+
+    // engine reset before the flip request ends the claim
+    fresh();
+    wait_idle();
+    err_next = to_fp32(0.5);
+    refuse_next = 0;
+    sat_next = 0;
+    reqs_before = flip_reqs[0];
+    capture(0);
+    timeout = 3000;
+    while (!build_start && timeout > 0) begin
+      @(negedge clk);
+      timeout--;
+    end
+    if (timeout == 0) fail("engine reset case: the build never started");
+    @(negedge clk);
+    if (!claim_of(0)) fail("engine reset case: no claim after the build start");
+    eng_soft_n = 0;
+    @(negedge clk);
+    eng_soft_n = 1;
+    if (claim_of(0)) fail("engine reset before the request: claim kept");
+    wait_cycles(100);
+    if (flip_reqs[0] != reqs_before) fail("engine reset before the request: flip requested");
+    check_antenna(0);
+
+    // engine reset after the flip request keeps the claim until the landing
+    fresh();
+    hold[0] = 1;
+    built_capture(0, written);
+    eng_soft_n = 0;
+    wait_cycles(2);
+    eng_soft_n = 1;
+    wait_cycles(2);
+    if (!claim_of(0)) fail("engine reset after the request: claim dropped");
+    if (state_of(0) != 0) fail("engine reset after the request: state 0 expected");
+    expect_not_processed(0);
+    hold[0] = 0;
+    expect_claim_to_bank(0, written);
+    wait_cycles(FLIGHT + 4);
+    if (state_of(0) != 0) fail("engine reset after the request: state 0 expected after the landing");
+    check_antenna(0);
+    built_capture(0, written);
+    expect_claim_to_bank(0, written);
+
+    // path reset while the flip waits refuses it and ends the claim at once
+    fresh();
+    hold[0] = 1;
+    built_capture(0, written);
+    refused_before = refusals_seen[0];
+    @(negedge clk);
+    path_rst_n[0] = 0;
+    @(negedge clk);
+    if (claim_of(0)) fail("path reset: claim held after the assertion");
+    if (refusals_seen[0] != refused_before + 1) fail("path reset: the waiting flip was not refused");
+    wait_cycles(3);
+    path_rst_n[0] = 1;
+    hold[0] = 0;
+    m_stale[0]++;
+    wait_cycles(FLIGHT + 4);
+    if (state_of(0) != 0) fail("path reset: state 0 expected");
+    check_antenna(0);
+    check_antenna(1);
+    built_capture(1, other_written);
+    expect_claim_to_bank(1, other_written);
+    built_capture(0, written);
+    expect_claim_to_bank(0, written);
   endtask
 
   int steps = 200;
@@ -612,6 +835,13 @@ module tb_adapt_iter;
     rst_n = 1;
     wait_cycles(4);
     for (int a = 0; a < NUM_ANT; a++) set_enable(a, 1);
+
+    if ($test$plusargs("CLAIM")) begin
+      claim_cases();
+      if (errors == 0) $display("tb_adapt_iter: PASS");
+      else $display("tb_adapt_iter: FAIL %0d errors", errors);
+      $finish;
+    end
 
     for (int step = 0; step < steps; step++) begin
       int  a;
