@@ -29,12 +29,9 @@ module hdfe_lut_builder #(
     input  wire [                  NUM_ANT-1:0] m_lut_rsp_valid,
     input  wire [ NUM_ANT*`HDFE_AXI_DATA_W-1:0] m_lut_rsp_rdata,
     input  wire [                  NUM_ANT-1:0] m_lut_rsp_err,
-    input  wire [                  NUM_ANT-1:0] m_lut_work_bank,
     output wire [                  NUM_ANT-1:0] flip_req,
     output wire [                         31:0] flip_epoch,
     output wire                                 flip_bank,
-    input  wire [                  NUM_ANT-1:0] flip_done,
-    input  wire [                  NUM_ANT-1:0] flip_refused,
     output wire                                 done,
     output wire                                 built,
     output wire                                 stale,
@@ -78,13 +75,11 @@ module hdfe_lut_builder #(
   localparam [3:0] PS_WRITE = 4'd5;
   localparam [3:0] PS_WRITE_WAIT = 4'd6;
   localparam [3:0] PS_FINISH = 4'd7;
-  localparam [3:0] PS_FLIP = 4'd8;
 
   reg [3:0] cs_reg;
   reg [3:0] ps_reg;
   reg run_reg;
   reg claim_reg;
-  reg landed_reg;
   reg outstanding_reg;
 
   // run parameters
@@ -109,50 +104,38 @@ module hdfe_lut_builder #(
   // the antenna being built
   reg [31:0] ant_epoch;
   reg ant_act_bank;
-  reg ant_work_bank;
   reg ant_ready;
   reg ant_rsp_valid;
   reg ant_rsp_err;
   reg [WORD_W-1:0] ant_rsp_rdata;
-  reg ant_flip_done;
-  reg ant_flip_refused;
   integer index;
 
   always @* begin
-    ant_epoch        = 32'd0;
-    ant_act_bank     = 1'b0;
-    ant_work_bank    = 1'b0;
-    ant_ready        = 1'b0;
-    ant_rsp_valid    = 1'b0;
-    ant_rsp_err      = 1'b0;
-    ant_rsp_rdata    = {WORD_W{1'b0}};
-    ant_flip_done    = 1'b0;
-    ant_flip_refused = 1'b0;
+    ant_epoch     = 32'd0;
+    ant_act_bank  = 1'b0;
+    ant_ready     = 1'b0;
+    ant_rsp_valid = 1'b0;
+    ant_rsp_err   = 1'b0;
+    ant_rsp_rdata = {WORD_W{1'b0}};
     for (index = 0; index < NUM_ANT; index = index + 1) begin
       if (ant_reg == index[1:0]) begin
-        ant_epoch        = epoch[index*32+:32];
-        ant_act_bank     = act_bank[index];
-        ant_work_bank    = m_lut_work_bank[index];
-        ant_ready        = m_lut_req_ready[index];
-        ant_rsp_valid    = m_lut_rsp_valid[index];
-        ant_rsp_err      = m_lut_rsp_err[index];
-        ant_rsp_rdata    = m_lut_rsp_rdata[index*WORD_W+:WORD_W];
-        ant_flip_done    = flip_done[index];
-        ant_flip_refused = flip_refused[index];
+        ant_epoch     = epoch[index*32+:32];
+        ant_act_bank  = act_bank[index];
+        ant_ready     = m_lut_req_ready[index];
+        ant_rsp_valid = m_lut_rsp_valid[index];
+        ant_rsp_err   = m_lut_rsp_err[index];
+        ant_rsp_rdata = m_lut_rsp_rdata[index*WORD_W+:WORD_W];
       end
     end
   end
 
   // stale check up to the flip request, and the end of a run
-  wire checking = run_reg & (ps_reg != PS_FLIP);
   wire rsp_take = outstanding_reg & ant_rsp_valid;
   wire tag_moved = (ant_epoch != tag_epoch_reg) | (ant_act_bank != tag_bank_reg);
-  wire stale_end = checking & (tag_moved | (rsp_take & ant_rsp_err));
+  wire stale_end = run_reg & (tag_moved | (rsp_take & ant_rsp_err));
   wire halt = ~rst_n | abort | stale_end;
   wire sat_over = (sat_limit_reg != 0) & (sat_count > {16'd0, sat_limit_reg});
   wire finish = (ps_reg == PS_FINISH) & ~halt;
-  wire release_claim = (ps_reg == PS_FLIP) &
-      (ant_flip_refused | (landed_reg & (ant_work_bank != tag_bank_reg)));
 
   // power table and datapath
   wire pow_done;
@@ -365,7 +348,6 @@ module hdfe_lut_builder #(
       ps_reg          <= PS_IDLE;
       run_reg         <= 1'b0;
       claim_reg       <= 1'b0;
-      landed_reg      <= 1'b0;
       outstanding_reg <= 1'b0;
       done_reg        <= 1'b0;
       flip_req_reg    <= 1'b0;
@@ -376,10 +358,9 @@ module hdfe_lut_builder #(
       else if (ant_rsp_valid) outstanding_reg <= 1'b0;
 
       if (abort) begin
-        ps_reg     <= PS_IDLE;
-        run_reg    <= 1'b0;
-        claim_reg  <= 1'b0;
-        landed_reg <= 1'b0;
+        ps_reg    <= PS_IDLE;
+        run_reg   <= 1'b0;
+        claim_reg <= 1'b0;
       end else if (stale_end) begin
         ps_reg    <= PS_IDLE;
         run_reg   <= 1'b0;
@@ -388,10 +369,10 @@ module hdfe_lut_builder #(
       end else begin
         case (ps_reg)
           PS_IDLE: begin
+            claim_reg <= 1'b0;
             if (start) begin
-              ps_reg     <= PS_FETCH;
-              run_reg    <= 1'b1;
-              landed_reg <= 1'b0;
+              ps_reg  <= PS_FETCH;
+              run_reg <= 1'b1;
             end
           end
           PS_FETCH: begin
@@ -415,24 +396,14 @@ module hdfe_lut_builder #(
             if (write_end) ps_reg <= (port_lut_reg == LUT_LAST) ? PS_FINISH : PS_FETCH;
             else if (rsp_take) ps_reg <= PS_WRITE_READ;
           end
+          // The claim stays up through the request cycle, after which the
+          // controller's claim of the antenna protects the bank.
           PS_FINISH: begin
+            ps_reg   <= PS_IDLE;
+            run_reg  <= 1'b0;
             done_reg <= 1'b1;
-            if (sat_over) begin
-              ps_reg    <= PS_IDLE;
-              run_reg   <= 1'b0;
-              claim_reg <= 1'b0;
-            end else begin
-              ps_reg       <= PS_FLIP;
-              flip_req_reg <= 1'b1;
-            end
-          end
-          PS_FLIP: begin
-            if (ant_flip_done) landed_reg <= 1'b1;
-            if (release_claim) begin
-              ps_reg    <= PS_IDLE;
-              run_reg   <= 1'b0;
-              claim_reg <= 1'b0;
-            end
+            if (sat_over) claim_reg <= 1'b0;
+            else flip_req_reg <= 1'b1;
           end
           default:       ps_reg <= PS_IDLE;
         endcase
@@ -460,7 +431,7 @@ module hdfe_lut_builder #(
       saturated_reg <= 1'b0;
       cycles_reg    <= 32'd0;
     end else begin
-      if (run_reg && ps_reg != PS_FLIP) cycles_reg <= cycles_reg + 32'd1;
+      if (run_reg) cycles_reg <= cycles_reg + 32'd1;
       if (!abort && stale_end) stale_reg <= 1'b1;
       if (finish) begin
         built_reg     <= ~sat_over;

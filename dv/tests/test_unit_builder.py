@@ -278,8 +278,9 @@ def test_builder_random(simulator, seed, scale, mu, ready, jitter):
     assert status["sat_count"] == saturated
     assert status["writes"] == num_lut * 16 and status["reads"] == num_lut * 16
     assert status["refused"] == 0
-    assert status["flip"] == status["done"]
-    assert status["release"] >= status["pass"] > status["land"] > status["flip"]
+    assert status["flip"] == status["done"] and status["busy_at_flip"] == 0
+    assert status["release"] == status["flip"] + 1
+    assert status["land"] == status["flip"] + 3
     print(f"lut {num_lut} seed {seed}: build to flip request {status['flip']} cycles, "
           f"{saturated} saturated, error mean {mean:.4f} std {spread:.4f} LSB")
     if ready == 100 and jitter == 0 and num_lut == 12:
@@ -314,7 +315,7 @@ def test_builder_saturation(simulator):
     assert status["sat_count"] == saturated
     assert (status["saturated"], status["built"], status["stale"]) == (1, 0, 0)
     assert status["flip"] < 0 and status["done"] > 0
-    assert status["release"] == status["done"]
+    assert status["release"] == status["done"] and status["busy_at_done"] == 0
     for limit in (saturated, 0):
         status, out = run(binary, case, f"l{num_lut}_sat_limit{limit}", mu=0x8000, scale=0x2000, limit=limit)
         common_checks(status)
@@ -339,6 +340,7 @@ def test_builder_stale(simulator, kind, label, offset):
     assert status["after_refuse"] == 0
     if kind == 2:
         assert status["refused"] == 1
+        assert status["busy_at_done"] == 0
     else:
         assert status["refused"] == 0
         assert status["late_accepts"] == 0
@@ -365,9 +367,9 @@ def test_builder_abort(simulator, kind, label, offset):
         assert status["first_write"] >= 0, "abort was meant to land mid-write"
 
 
-@pytest.mark.parametrize("mode,label", [(0, "landed"), (1, "refused"), (2, "refused_at_once")])
+@pytest.mark.parametrize("mode,label", [(0, "landed"), (1, "refused"), (2, "refused_at_once"), (3, "held")])
 def test_builder_claim(simulator, mode, label):
-    """The claim is held until the flip has passed the actuator or has been refused."""
+    """The claim runs from the first write through the flip request cycle, whatever the flip does."""
     num_lut, num_coef, binary = simulator
     rng = np.random.default_rng(50 + mode)
     case = Case(rng, num_lut, num_coef)
@@ -377,13 +379,32 @@ def test_builder_claim(simulator, mode, label):
     check_tables(case, out, 0, 0, 0x4000, 0x4000)
     assert status["built"] == 1 and status["flip"] == status["done"]
     assert 0 <= status["first_write"] < status["flip"]
+    assert status["busy_at_flip"] == 0
+    assert status["release"] == status["flip"] + 1
     if mode == 0:
         assert status["land"] == status["flip"] + 17
-        assert status["release"] == status["pass"] + 1
-    elif mode == 1:
-        assert status["release"] == status["flip"] + 19
     else:
-        assert status["release"] == status["flip"] + 1
+        assert status["land"] < 0
+
+
+def test_builder_next_start(simulator):
+    """Busy is low in the flip request cycle, and the next cycle starts the other antenna while the flip waits."""
+    num_lut, num_coef, binary = simulator
+    rng = np.random.default_rng(55)
+    case = Case(rng, num_lut, num_coef)
+    status, out = run(binary, case, f"l{num_lut}_next_start", flip_mode=3, second=1)
+    common_checks(status)
+    assert status["busy_at_flip"] == 0 and status["release"] == status["flip"] + 1
+    assert status["second_start"] == status["flip"] + 1
+    assert status["land"] < 0, "the first flip was meant to stay pending"
+    assert status["second_done"] > status["second_start"]
+    assert status["second_flip"] == status["second_done"] and status["flips"] == 2
+    assert status["built"] == 1 and status["stale"] == 0 and status["refused"] == 0
+    assert status["writes"] == 2 * num_lut * 16 and status["reads"] == 2 * num_lut * 16
+    second_bank = status["second_bank"]
+    check_tables(case, out, 0, 0, 0x4000, 0x4000)
+    check_tables(case, out, 1, second_bank, 0x4000, 0x4000)
+    check_untouched(case, out, {(0, 1), (1, 1 - second_bank)})
 
 
 @pytest.mark.parametrize("where", ["first", "last"])

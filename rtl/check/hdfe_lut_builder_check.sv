@@ -72,8 +72,12 @@ module hdfe_lut_builder_check #(
 
   // claim and flip
   claim_within_run :
-  assert property (@(posedge clk) disable iff (!rst_n) claim |-> run)
+  assert property (@(posedge clk) disable iff (!rst_n) claim |-> (run || done))
   else $error("claim held outside a build");
+
+  claim_ends_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) done |=> !claim)
+  else $error("claim held after the flip request or the end of the build");
 
   flip_with_done :
   assert property (@(posedge clk) disable iff (!rst_n) (flip_req != '0) |-> (done && claim))

@@ -15,9 +15,14 @@ module tb_builder;
   logic rst_n;
   logic abort;
   logic start;
+  logic start_first;
+  logic start_second;
   logic [1:0] ant;
+  logic [1:0] ant_first;
   logic [31:0] tag_epoch;
+  logic [31:0] tag_epoch_first;
   logic tag_bank;
+  logic tag_bank_first;
   logic [15:0] scale;
   logic [15:0] mu;
   logic [15:0] sat_limit;
@@ -36,7 +41,6 @@ module tb_builder;
   logic [NUM_ANT*WORD_W-1:0] rsp_rdata;
   logic [NUM_ANT-1:0] rsp_err;
   logic [NUM_ANT-1:0] work_bank;
-  logic [NUM_ANT-1:0] dut_work_bank;
   logic [NUM_ANT-1:0] flip_req;
   logic [31:0] flip_epoch;
   logic flip_bank;
@@ -80,12 +84,9 @@ module tb_builder;
       .m_lut_rsp_valid(rsp_valid),
       .m_lut_rsp_rdata(rsp_rdata),
       .m_lut_rsp_err  (rsp_err),
-      .m_lut_work_bank(dut_work_bank),
       .flip_req       (flip_req),
       .flip_epoch     (flip_epoch),
       .flip_bank      (flip_bank),
-      .flip_done      (flip_done),
-      .flip_refused   (flip_refused),
       .done           (done),
       .built          (built),
       .stale          (stale),
@@ -98,6 +99,12 @@ module tb_builder;
 
   always #1 clk = ~clk;
 
+  // the second start takes the other antenna's live bank and epoch
+  assign start     = start_first | start_second;
+  assign ant       = start_second ? 2'(second_ant) : ant_first;
+  assign tag_epoch = start_second ? epoch[second_ant*32+:32] : tag_epoch_first;
+  assign tag_bank  = start_second ? act_bank[second_ant] : tag_bank_first;
+
   // scenario
   string dir;
   int ready_pct;
@@ -105,6 +112,8 @@ module tb_builder;
   int event_at;
   int event_kind;
   int flip_mode;
+  int second;
+  int second_ant;
   int flip_delay;
   int pass_delay;
   logic [NUM_ANT-1:0] eng_owner;
@@ -141,6 +150,13 @@ module tb_builder;
   int pass_cycle;
   int release_cycle;
   int claim_gaps;
+  int busy_at_flip;
+  int busy_at_done;
+  int second_start;
+  int second_flip;
+  int second_done;
+  int second_bank;
+  int flips;
   int wrong_ant;
   int flip_mismatch;
   bit halted;
@@ -257,7 +273,7 @@ module tb_builder;
     end
   end
 
-  assign dut_work_bank = port_work_bank;
+  wire unused_port_bank = &{1'b0, port_work_bank};
 
   always @(posedge clk) begin
     for (int a = 0; a < NUM_ANT; a++) begin
@@ -293,7 +309,6 @@ module tb_builder;
   logic [WORD_W-1:0] port_data[NUM_ANT];
 
   assign req_ready = ready_draw & ~port_busy;
-  assign dut_work_bank = work_bank;
 
   always @(posedge clk) begin
     for (int a = 0; a < NUM_ANT; a++) begin
@@ -341,15 +356,24 @@ module tb_builder;
   always @(posedge clk) begin
     flip_done        <= '0;
     flip_refused_reg <= '0;
-    if (started && |flip_req) begin
+    if (started && |flip_req && flips > 0) begin
+      // a later request stays pending, its antenna's samples having stopped
+      flips++;
+      second_flip = cycle - start_cycle;
+      if (flip_epoch != epoch[second_ant*32+:32] || flip_bank != act_bank[second_ant] ||
+          !flip_req[second_ant])
+        flip_mismatch++;
+    end else if (started && |flip_req) begin
+      flips++;
       flip_ant   = (flip_req[1]) ? 1 : 0;
       flip_cycle = cycle - start_cycle;
+      busy_at_flip = busy;
       if (flip_epoch != epoch[flip_ant*32+:32] || flip_bank != act_bank[flip_ant]) begin
         $display("flip request %h %0d against epoch %h bank %0d", flip_epoch, flip_bank,
                  epoch[flip_ant*32+:32], act_bank[flip_ant]);
         flip_mismatch++;
       end
-      if (flip_mode != 2) flip_wait = flip_delay;
+      if (flip_mode < 2) flip_wait = flip_delay;
     end else if (flip_wait > 0) begin
       flip_wait--;
       if (flip_wait == 0) begin
@@ -406,23 +430,40 @@ module tb_builder;
   always @(posedge clk) begin
     claim_prev <= claim;
     if (started && done) begin
-      if (done_cycle >= 0) $fatal(1, "second done");
-      done_cycle = cycle - start_cycle;
+      if (done_cycle < 0) begin
+        done_cycle   = cycle - start_cycle;
+        busy_at_done = busy;
+      end else if (second != 0 && second_done < 0) begin
+        second_done = cycle - start_cycle;
+      end else begin
+        $fatal(1, "second done");
+      end
     end
     if (started && claim_prev && !claim && release_cycle < 0) release_cycle = cycle - start_cycle;
   end
 
+  // a second build for the other antenna in the cycle after the first flip request
+  always @(posedge clk) begin
+    start_second <= 1'b0;
+    if (second != 0 && started && |flip_req && second_start < 0) begin
+      start_second <= 1'b1;
+      second_start = cycle - start_cycle + 1;
+      second_bank  = act_bank[second_ant];
+      build_ant    = second_ant;
+    end
+  end
+
   // the builder takes the coefficient table at the start, so it is churned afterwards
   always @(posedge clk) begin
-    if (started) begin
+    if (started && second == 0) begin
       for (int c = 0; c < NUM_COEF; c++) coef_map[c*MAP_W+:MAP_W] <= MAP_W'($urandom);
     end
   end
 
   task automatic pulse_start();
-    start <= 1'b1;
+    start_first <= 1'b1;
     @(posedge clk);
-    start <= 1'b0;
+    start_first <= 1'b0;
     start_cycle = cycle;
     started = 1'b1;
   endtask
@@ -449,6 +490,7 @@ module tb_builder;
     if (!$value$plusargs("flip_mode=%d", flip_mode)) flip_mode = 0;
     if (!$value$plusargs("flip_delay=%d", flip_delay)) flip_delay = 3;
     if (!$value$plusargs("pass_delay=%d", pass_delay)) pass_delay = 40;
+    if (!$value$plusargs("second=%d", second)) second = 0;
     $readmemh({dir, "/coef.hex"}, coef_mem);
     $readmemh({dir, "/mirror.hex"}, mirror);
     $readmemh({dir, "/map.hex"}, map_bytes);
@@ -467,6 +509,13 @@ module tb_builder;
     pass_cycle = -1;
     release_cycle = -1;
     claim_gaps = 0;
+    busy_at_flip = -1;
+    busy_at_done = -1;
+    second_start = -1;
+    second_flip = -1;
+    second_done = -1;
+    second_bank = -1;
+    flips = 0;
     wrong_ant = 0;
     flip_mismatch = 0;
     bad_reads = 0;
@@ -477,9 +526,11 @@ module tb_builder;
 `ifndef TB_REAL_PORT
     port_busy = '0;
 `endif
-    start = 1'b0;
-    ant = ant_arg[1:0];
+    start_first = 1'b0;
+    start_second = 1'b0;
+    ant_first = ant_arg[1:0];
     build_ant = ant_arg;
+    second_ant = 1 - ant_arg;
     scale = scale_arg[15:0];
     mu = mu_arg[15:0];
     sat_limit = limit_arg[15:0];
@@ -490,8 +541,8 @@ module tb_builder;
       act_bank[a] = (a == ant_arg) ? bank_arg[0] : $urandom % 2;
       work_bank[a] = act_bank[a];
     end
-    tag_epoch  = epoch[ant_arg*32+:32];
-    tag_bank   = act_bank[ant_arg];
+    tag_epoch_first = epoch[ant_arg*32+:32];
+    tag_bank_first  = act_bank[ant_arg];
     rst_init_n = 1'b0;
 `ifdef TB_REAL_PORT
     if (!$value$plusargs("bus_pct=%d", bus_pct)) bus_pct = 0;
@@ -510,16 +561,19 @@ module tb_builder;
     rst_init_n <= 1'b1;
     repeat (2 + $urandom % 5) @(posedge clk);
     pulse_start();
-    tag_epoch <= $urandom;
-    tag_bank  <= $urandom % 2;
-    scale     <= $urandom;
-    mu        <= $urandom;
-    sat_limit <= $urandom;
-    ant       <= $urandom % 4;
+    if (second == 0) begin
+      tag_epoch_first <= $urandom;
+      tag_bank_first  <= $urandom % 2;
+      scale           <= $urandom;
+      mu              <= $urandom;
+      sat_limit       <= $urandom;
+      ant_first       <= $urandom % 4;
+    end
 
     // run until the builder is free again
     wait_cycles = 0;
-    while (busy || (wait_cycles < 4) || (wait_cycles <= event_at + 4)) begin
+    while (busy || (wait_cycles < 4) || (wait_cycles <= event_at + 4) ||
+           (second != 0 && second_done < 0)) begin
       @(posedge clk);
       wait_cycles++;
       if (wait_cycles > TIMEOUT) $fatal(1, "builder still busy");
@@ -564,6 +618,13 @@ module tb_builder;
     $fdisplay(out_file, "pass %0d", pass_cycle);
     $fdisplay(out_file, "release %0d", release_cycle);
     $fdisplay(out_file, "claim_gaps %0d", claim_gaps);
+    $fdisplay(out_file, "busy_at_flip %0d", busy_at_flip);
+    $fdisplay(out_file, "busy_at_done %0d", busy_at_done);
+    $fdisplay(out_file, "second_start %0d", second_start);
+    $fdisplay(out_file, "second_flip %0d", second_flip);
+    $fdisplay(out_file, "second_done %0d", second_done);
+    $fdisplay(out_file, "second_bank %0d", second_bank);
+    $fdisplay(out_file, "flips %0d", flips);
     $fdisplay(out_file, "wrong_ant %0d", wrong_ant);
     $fdisplay(out_file, "flip_mismatch %0d", flip_mismatch);
     $fdisplay(out_file, "bad_reads %0d", bad_reads);
