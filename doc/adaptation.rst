@@ -275,6 +275,9 @@ antenna and is held through the flip request until the first of:
 * a path soft reset of the antenna is asserted,
 * the hardware reset.
 
+Bit 5 reads one from the cycle after the builder's ``start`` up to and
+including the cycle of the event that ends the claim.
+
 While the claim is held the antenna is not ready for a capture, so no
 second build of the antenna can start, and the engine owns the antenna's
 banks, so a bus write of either LUT bank answers SLVERR and a software
