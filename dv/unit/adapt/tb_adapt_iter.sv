@@ -814,6 +814,50 @@ module tb_adapt_iter;
     expect_claim_to_bank(1, other_written);
     built_capture(0, written);
     expect_claim_to_bank(0, written);
+
+    // disabling the antenna while its flip waits refuses the flip and ends the claim
+    fresh();
+    hold[0] = 1;
+    built_capture(0, written);
+    refused_before = refusals_seen[0];
+    @(negedge clk);
+    adapt_en[0] = 0;
+    @(negedge clk);
+    if (claim_of(0)) fail("disable: claim held after the flip was dropped");
+    if (refusals_seen[0] != refused_before + 1) fail("disable: the waiting flip was not refused");
+    hold[0] = 0;
+    set_enable(0, 0);
+    set_enable(0, 1);
+    if (state_of(0) != 0) fail("disable: state 0 expected");
+
+    // a saturated build holds the claim from its start to its end only
+    fresh();
+    wait_idle();
+    err_next = to_fp32(0.5);
+    refuse_next = 0;
+    sat_next = SAT_LIMIT + 1;
+    reqs_before = flip_reqs[0];
+    capture(0);
+    timeout = 3000;
+    while (!build_start && timeout > 0) begin
+      @(negedge clk);
+      timeout--;
+    end
+    @(negedge clk);
+    if (!claim_of(0)) fail("saturated build: no claim after the build start");
+    while (!build_done && timeout > 0) begin
+      if (!claim_of(0)) fail("saturated build: claim fell before the end of the build");
+      @(negedge clk);
+      timeout--;
+    end
+    if (timeout == 0) fail("saturated build: never ended");
+    if (!claim_of(0)) fail("saturated build: claim fell before the end of the build");
+    @(negedge clk);
+    if (claim_of(0)) fail("saturated build: claim held after the end of the build");
+    wait_idle();
+    if (flip_reqs[0] != reqs_before) fail("saturated build: flip requested");
+    expect_halt(0, 3);
+    check_antenna(0);
   endtask
 
   int steps = 200;
