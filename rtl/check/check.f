@@ -10,6 +10,7 @@ rtl/check/hdfe_commit_rules_check.sv
 rtl/check/hdfe_dpd_check.sv
 rtl/check/hdfe_ingress_check.sv
 rtl/check/hdfe_lut_builder_check.sv
+rtl/check/hdfe_builder_ready_check.sv
 rtl/check/hdfe_ne_accum_check.sv
 rtl/check/hdfe_obs_check.sv
 rtl/check/hdfe_out_check.sv
