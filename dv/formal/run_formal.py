@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the SymbiYosys proofs of the commit engine and the bank ownership logic."""
+"""Run the SymbiYosys proofs of the commit engine, the bank ownership logic and the LUT builder."""
 import concurrent.futures
 import os
 import pathlib
@@ -14,8 +14,11 @@ WORK = pathlib.Path(os.environ.get("HDFE_FORMAL_WORK", ROOT / "build" / "formal"
 TIME_LIMIT = int(os.environ.get("HDFE_FORMAL_LIMIT", 600))
 JOBS = max(1, int(os.environ.get("HDFE_FORMAL_JOBS", 3)))
 
-# setup file, task and the outcome it must have
+# setup file, task and the outcome it must have, the longest first
 PROOFS = [
+    ("builder/builder.sby", "cover", "PASS"),
+    ("builder/builder.sby", "ready", "PASS"),
+    ("builder/builder.sby", "release", "PASS"),
     ("commit/commit.sby", "prove", "PASS"),
     ("commit/commit.sby", "cover", "PASS"),
     ("own/own.sby", "pulse", "PASS"),

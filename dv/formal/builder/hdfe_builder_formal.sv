@@ -94,7 +94,36 @@ module hdfe_builder_formal #(
   // start only while the builder is free
   always @* assume (!(start && busy));
 
-`ifdef BUILDER_RELEASE
+`ifdef BUILDER_COVER
+  // A fixed surrounding keeps the search short, because a build takes over
+  // 200 cycles a LUT even with the datapath at its fastest.
+  always @* begin
+    if (started) begin
+      assume (engine_rst_n && !abort);
+      assume (start == (!busy && !(|flip_req)));
+      assume (tag_epoch == 32'd0 && !tag_bank && sat_limit == 0 && &coef_map);
+      assume (epoch == 0 && act_bank == 0);
+      assume (&m_lut_req_ready && &m_lut_rsp_valid && m_lut_rsp_err == 0);
+      assume (u_builder.pow_done && !u_builder.dp_busy);
+    end
+  end
+
+  // flip request and a new start in the next cycle
+  reg flip_seen_reg;
+  reg restart_reg;
+
+  always @(posedge clk) begin
+    flip_seen_reg <= started & (|flip_req);
+    restart_reg   <= flip_seen_reg & start;
+  end
+
+  always @* begin
+    if (started) begin
+      cover_flip: cover (|flip_req);
+      cover_restart: cover (restart_reg && busy);
+    end
+  end
+`elsif BUILDER_RELEASE
   // Every LUT port answers an accepted request within 8 cycles, the
   // accepted write of the bus port timing table.
   reg [NUM_ANT-1:0] waiting_reg;
@@ -135,36 +164,17 @@ module hdfe_builder_formal #(
 
   always @* if (started) busy_after_done: assert (!(busy && held_reg == RELEASE_LIMIT));
 `else
-  always @* ready_at_flip: assert (!(|flip_req) || !busy);
-`endif
-
-  // reachability
-  reg flip_seen_reg;
-  reg restart_reg;
+  // LUT port requests taken and not yet answered
+  reg [NUM_ANT-1:0] asked_reg;
 
   always @(posedge clk) begin
-    flip_seen_reg <= started & (|flip_req);
-    restart_reg   <= flip_seen_reg & start;
-  end
-
-`ifdef BUILDER_COVER
-  // A fixed surrounding keeps the search short, because a build takes some
-  // 430 cycles even with the datapath at its fastest.
-  always @* begin
-    if (started) begin
-      assume (engine_rst_n && !abort);
-      assume (tag_epoch == 32'd0 && !tag_bank && sat_limit == 0 && &coef_map);
-      assume (epoch == 0 && act_bank == 0);
-      assume (&m_lut_req_ready && &m_lut_rsp_valid && m_lut_rsp_err == 0);
-      assume (u_builder.pow_done && !u_builder.dp_busy);
-    end
+    if (!rst_n) asked_reg <= {NUM_ANT{1'b0}};
+    else asked_reg <= (asked_reg & ~m_lut_rsp_valid) | (m_lut_req_valid & m_lut_req_ready);
   end
 
   always @* begin
-    if (started) begin
-      cover_flip: cover (|flip_req);
-      cover_restart: cover (restart_reg && busy);
-    end
+    ready_at_flip: assert (!(|flip_req) || !busy);
+    ready_at_done: assert (!done || !busy || (stale && |asked_reg));
   end
 `endif
 
