@@ -17,9 +17,9 @@ lint`` runs Verilator and slang on both builds, ``make elab`` reads the
 whole design into Yosys and checks for latches, combinational loops and
 undriven or multiply driven nets, ``make coverage`` reports the coverage
 that ``make test`` recorded, ``make formal`` runs the SymbiYosys proofs of
-the commit engine and the bank ownership logic, ``make mutants`` runs the
-mutant table, and ``make equiv`` repeats the equivalence proofs of
-surviving mutants. ``make papr`` measures the crest-factor target on the
+the commit engine, the bank ownership logic and the LUT builder, ``make
+mutants`` runs the mutant table, and ``make equiv`` repeats the equivalence
+proofs of surviving mutants. ``make papr`` measures the crest-factor target on the
 RTL output, and ``make aclr-loop`` the closed-loop targets.
 
 Testbench
@@ -284,8 +284,9 @@ Formal proofs
 below, three at a time, and fails when a task ends in any way other than
 the one listed, including an error, an undecided proof or its 600 s
 limit. The harnesses are read with the slang frontend of Yosys and proved
-with smtbmc and yices by k-induction, so every pass is unbounded. The
-induction depth and the run time of each task are given in the table.
+with smtbmc and yices by k-induction or, for the LUT builder, with abc pdr,
+so every pass is unbounded. The induction depth or engine and the run time
+of each task are given in the table.
 Lemmas over the commit engine's registers (the ``inv_`` assertions of the
 harness) close the induction and are proved with the properties.
 
@@ -314,6 +315,18 @@ no sooner than 15 cycles after the landing, and follows ``act_bank``
 during a path reset. The stage's
 working pulse bank loads the active group's bank when a token passes it,
 and the active group's bank takes any value when a commit lands.
+
+The LUT builder tasks hold one ``hdfe_lut_builder`` with two antennas, two
+LUTs and four coefficients. Its power table and datapath
+(``hdfe_lut_builder_pow``, ``hdfe_lut_builder_dp``) are black boxes with
+outputs that are free in every cycle, which stands for any values and any
+timing of the FP32 units. The hardware reset is applied in the first cycle
+only. Every input is free, including the engine reset, the abort, the
+epochs and active banks and every LUT port handshake and response, except
+that ``start`` is never given while ``busy`` is high. The ``release`` task
+adds one rule for the LUT ports: an accepted request is answered within 8
+cycles, the longest time of the port timing table (see Bus port in the
+datapath chapter).
 
 .. list-table:: Properties proved by ``make formal``
    :header-rows: 1
@@ -420,6 +433,16 @@ and the active group's bank takes any value when a commit lands.
      - ``no_write_to_active_bank``, ``no_write_to_live_bank``,
        ``no_flip_while_writing``,
        ``no_sw_flip_request_while_lut_writes``
+   * - the LUT builder's ``busy`` is low in every cycle with a flip
+       request, and in the cycle of ``done`` unless the build ended stale
+       while a LUT port request was still unanswered (``ready_at_flip``,
+       ``ready_at_done``)
+     - ready, pdr, 2 s
+     - ``free_at_flip``
+   * - the LUT builder's ``busy`` is low at the latest 7 cycles after
+       ``done`` (``busy_after_done``)
+     - release, pdr, 2 s
+     - ``free_after_done``
 
 The cover tasks reach, within 16 and 14 cycles, a tag and a symbol
 landing, a lead and a jump rejection, an engine flip landing while a
@@ -428,8 +451,13 @@ the forced sample, an owner release with a pending engine flip, bus and
 builder writes of a whole LUT word, a bus write refused at its second
 check because a flip was requested in the cycle it was taken, a flip
 request refused while the port writes, a LUT write that goes on through
-a path reset, a pulse write and a refused pulse write. The whole run
-takes about 7 s with three jobs.
+a path reset, a pulse write and a refused pulse write. The builder's cover
+task reaches a flip request in step 215 and a new ``start`` in the cycle
+after it. It runs with one LUT, ports that are always ready and answer in
+the next cycle, tags that never move and the datapath at its fastest,
+because a build of two LUTs takes over 400 cycles and a free search to that
+depth takes several minutes. The whole run takes about 1 minute with three
+jobs, most of it in the builder's cover task.
 
 The exclusion of LUT writes and flips has three parts in the RTL: the
 port's second check, the refusal of a software flip request while the
