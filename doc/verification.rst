@@ -434,15 +434,16 @@ datapath chapter).
        ``no_flip_while_writing``,
        ``no_sw_flip_request_while_lut_writes``
    * - the LUT builder's ``busy`` is low in every cycle with a flip
-       request, and in the cycle of ``done`` unless the build ended stale
-       while a LUT port request was still unanswered (``ready_at_flip``,
-       ``ready_at_done``)
+       request and in the cycle of ``done``, except after a stale end with
+       a LUT port request still unanswered, and between ``done`` and the
+       next ``start`` it is high only while that request is unanswered
+       (``ready_at_flip``, ``ready_at_done``, ``ready_after_done``)
      - ready, pdr, 2 s
-     - ``free_at_flip``
+     - ``free_at_flip``, ``free_at_done``, ``free_after_done``
    * - the LUT builder's ``busy`` is low at the latest 7 cycles after
        ``done`` (``busy_after_done``)
      - release, pdr, 2 s
-     - ``free_after_done``
+     - none, the bound rests on the port timing
 
 The cover tasks reach, within 16 and 14 cycles, a tag and a symbol
 landing, a lead and a jump rejection, an engine flip landing while a

@@ -5,28 +5,57 @@ module hdfe_builder_ready_check #(
 ) (
     input logic               clk,
     input logic               rst_n,
+    input logic               start,
+    input logic [NUM_ANT-1:0] req_valid,
+    input logic [NUM_ANT-1:0] req_ready,
+    input logic [NUM_ANT-1:0] rsp_valid,
     input logic [NUM_ANT-1:0] flip_req,
     input logic               done,
+    input logic               stale,
     input logic               busy
 );
+
+  logic asked_reg;
+  logic ended_reg;
+
+  // port request taken and not yet answered
+  always_ff @(posedge clk) begin
+    if (!rst_n) asked_reg <= 1'b0;
+    else if ((req_valid & req_ready) != '0) asked_reg <= 1'b1;
+    else if (rsp_valid != '0) asked_reg <= 1'b0;
+  end
+
+  // from done up to the next start
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) ended_reg <= 1'b0;
+    else if (done) ended_reg <= 1'b1;
+  end
 
   free_at_flip :
   assert property (@(posedge clk) disable iff (!rst_n) (flip_req != '0) |-> !busy)
   else $error("builder busy in the cycle of its flip request");
 
-  // an accepted LUT port request is answered within 8 cycles, so busy falls 7 cycles after done
+  free_at_done :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> (!busy || (stale && asked_reg)))
+  else $error("builder busy in the cycle of done with no stale request outstanding");
+
   free_after_done :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> ##[0:7] !busy)
-  else $error("builder still busy 7 cycles after done");
+  assert property (@(posedge clk) disable iff (!rst_n) ended_reg |-> (!busy || asked_reg))
+  else $error("builder busy after done with no request outstanding");
 
 endmodule
 
 bind hdfe_lut_builder hdfe_builder_ready_check #(
     .NUM_ANT(NUM_ANT)
 ) u_builder_ready_check (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .flip_req(flip_req),
-    .done    (done),
-    .busy    (busy)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .start    (start),
+    .req_valid(m_lut_req_valid),
+    .req_ready(m_lut_req_ready),
+    .rsp_valid(m_lut_rsp_valid),
+    .flip_req (flip_req),
+    .done     (done),
+    .stale    (stale),
+    .busy     (busy)
 );

@@ -172,9 +172,18 @@ module hdfe_builder_formal #(
     else asked_reg <= (asked_reg & ~m_lut_rsp_valid) | (m_lut_req_valid & m_lut_req_ready);
   end
 
+  // from done up to the next start
+  reg ended_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || start) ended_reg <= 1'b0;
+    else if (done) ended_reg <= 1'b1;
+  end
+
   always @* begin
     ready_at_flip: assert (!(|flip_req) || !busy);
     ready_at_done: assert (!done || !busy || (stale && |asked_reg));
+    if (rst_n) ready_after_done: assert (!ended_reg || !busy || |asked_reg);
   end
 `endif
 
