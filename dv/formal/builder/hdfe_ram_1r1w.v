@@ -12,6 +12,6 @@ module hdfe_ram_1r1w #(
     input  wire [ WIDTH-1:0] wr_data
 );
 
-  // contents are left out, the read data is free in every cycle
+  // declared only, the units that hold it are black boxes here
 
 endmodule
