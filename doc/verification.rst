@@ -186,6 +186,17 @@ Top-level tests
    * - ``test_loop_targets.py``
      - the closed loop against ``numpy.linalg.lstsq`` and the builder's
        LUT contents against the model
+   * - ``test_loop_idle_ant.py``
+     - antenna 0's input stopped, and in a second run its DAC side held,
+       during the last LUTs of its build: its flip waits with the bank
+       claim while the other antennas land two updates each, then lands
+       on the first sample accepted after the stream resumes, with the DAC
+       beats around it equal to the model. While the flip waits, a LUT
+       write of either bank answers SLVERR and writes nothing, and a
+       software request with ``FLIP`` gets ``pslverr`` and the flip-refused
+       bit. A path reset in the second wait, placed in another antenna's
+       accumulation, ends the claim and counts ``ADAPT_STALE``, while that
+       run lands its update and the other DAC streams match the model
    * - ``test_path_reset_placed.py``
      - a path reset that the engine sees in the first cycle of the
        evaluation (phase 6), and one cycle before, on and after the

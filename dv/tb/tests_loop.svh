@@ -14,6 +14,9 @@
   int loop_align_mark;
   int loop_build_mark;
   int loop_solve_mark;
+  int loop_write_mark;
+  int loop_idle_ant;
+  bit loop_idle_sink;
   longint loop_lead;
   longint loop_engine_lead;
 
@@ -202,6 +205,7 @@
         "align": seen = mon_align_starts != loop_align_mark;
         "last_lut": seen = mon_builds != loop_build_mark && mon_writes > (NUM_LUT - 1) * LOOP_LUT_BEATS;
         "solve": seen = mon_solves != loop_solve_mark;
+        "writes": seen = mon_builds != loop_build_mark && mon_writes > loop_write_mark;
         default: seen = 1'b0;
       endcase
       if (seen || mon_now - first > LOOP_PROCESS_LIMIT) break;
@@ -299,6 +303,86 @@
     loop_unmute(ant);
   endtask
 
+  // stops an antenna's input or DAC side during the last LUTs of its build, so that
+  // its flip waits for samples while the other antennas go on adapting
+  task automatic loop_idle_hold(input int index, input int ant, input bit sink, input int luts_left);
+    logic [31:0] rdata;
+    bit matched;
+    bit seen;
+    bit err;
+    logic [31:0] value;
+    loop_write_mark = (NUM_LUT - 1 - luts_left) * LOOP_LUT_BEATS;
+    loop_mon_wait("writes", seen);
+    if (!seen) begin
+      log_event("loop_idle", $sformatf("%0d %0d miss", index, ant));
+      return;
+    end
+    loop_idle_ant  = ant;
+    loop_idle_sink = sink;
+    if (sink) set_stall(ant, 100);
+    else pause(ant);
+    log_event("loop_idle", $sformatf("%0d %0d %s", index, ant, sink ? "sink" : "src"));
+    loop_wait_pending(ant, matched, value);
+    log_event("loop_pending", $sformatf("%0d %0d %08h", index, matched, value));
+    loop_log_regs($sformatf("pending%0d", index), ant);
+    loop_dump_luts($sformatf("lut_pending%0d.txt", index), ant);
+    if (obs_arg($sformatf("IDLE_PROBE%0d", index), 0) == 0) return;
+
+    // a bus write of each bank and a software flip while the flip waits
+    loop_probe_bank($sformatf("pending%0d", index), ant, 0);
+    loop_probe_bank($sformatf("pending%0d", index), ant, 1);
+    loop_dump_luts($sformatf("lut_probed%0d.txt", index), ant);
+    u_apb.access(1'b1, ant_reg(ant, `HDFE_ANT_COMMIT_CTRL), obs_commit_word(`HDFE_MODE_SAMPLE, 1'b1),
+                 4'hf, rdata, err);
+    log_event("loop_swflip", $sformatf("%0d %0d %0d", index, ant, err));
+    loop_log_regs($sformatf("swflip%0d", index), ant);
+  endtask
+
+  // lets the held antenna's samples flow again; its flip lands on the next sample it accepts
+  task automatic loop_idle_resume(input int index);
+    int ant;
+    bit matched;
+    logic [31:0] value;
+    ant = loop_idle_ant;
+    if (ant < 0) begin
+      fail($sformatf("step %0d: no antenna is held", index));
+      return;
+    end
+    loop_log_regs($sformatf("held%0d", index), ant);
+    log_event("loop_resume", $sformatf("%0d %0d", index, ant));
+    if (loop_idle_sink) set_stall(ant, 0);
+    else stream(ant, 1'b1);
+    loop_wait(ant_reg(ant, `HDFE_ANT_COMMIT_STAT), 32'h0, LOOP_ST_ENG_PENDING | LOOP_ST_ENG_FLIGHT,
+              LOOP_FLIP_LIMIT, matched, value);
+    wait_cycles(8);
+    log_event("loop_resumed", $sformatf("%0d %0d %0d", index, ant, matched));
+    loop_log_regs($sformatf("resumed%0d", index), ant);
+    loop_dump_luts($sformatf("lut_resumed%0d.txt", index), ant);
+    loop_idle_ant = -1;
+    // DAC beats well past the landing
+    wait_cycles(obs_arg("IDLE_TAIL", 4096));
+  endtask
+
+  // path reset of the held antenna while another antenna's capture is processed
+  task automatic loop_idle_reset(input int index);
+    int ant;
+    ant = loop_idle_ant;
+    if (ant < 0) begin
+      fail($sformatf("step %0d: no antenna is held", index));
+      return;
+    end
+    loop_log_regs($sformatf("prereset%0d", index), ant);
+    apb_write(`HDFE_REG_SOFT_RESET, 32'h1 << ant);
+    wait_cycles(16);
+    apb_write(`HDFE_REG_SOFT_RESET, 32'h0);
+    eng_log($sformatf("ev%0d", index), `HDFE_REG_ENG_STATUS);
+    loop_log_regs($sformatf("reset%0d", index), ant);
+    if (loop_idle_sink) set_stall(ant, 0);
+    else stream(ant, 1'b1);
+    loop_idle_ant = -1;
+    loop_unmute(ant);
+  endtask
+
   // disturbance of a step, once the engine is in the given phase
   task automatic loop_event(input int index, input int ant, input string kind);
     int phase;
@@ -317,6 +401,11 @@
     if (kind == "path_eval" || kind == "path_flip") begin
       log_event("loop_event", $sformatf("%0d %s", index, kind));
       loop_placed_reset(index, ant, kind, delay);
+      return;
+    end
+    if (kind == "idle_src" || kind == "idle_sink") begin
+      log_event("loop_event", $sformatf("%0d %s", index, kind));
+      loop_idle_hold(index, ant, kind == "idle_sink", delay);
       return;
     end
     if (phase >= 0) begin
@@ -387,6 +476,7 @@
         loop_dump_luts($sformatf("lut_resumed%0d.txt", index), ant);
         if (kind == "collide_reset") loop_unmute(ant);
       end
+      "idle_reset": loop_idle_reset(index);
       default: fail($sformatf("unknown loop event %s", kind));
     endcase
   endtask
@@ -438,6 +528,7 @@
     delay = obs_arg("DELAY", 3);
     dpd_ctrl = 32'(obs_arg("DPDCTRL", 32'h6000_0000));
     dump = obs_arg("DUMP", 1) != 0;
+    loop_idle_ant = -1;
     wait_cycles(OBS_FLUSH);
     if ($value$plusargs("SETUP=%s", path)) eng_setup(path);
     loop_lead = -1;
@@ -525,6 +616,8 @@
       loop_log_regs($sformatf("flip%0d", index), ant);
       if (dump) loop_dump_luts($sformatf("lut_flip%0d.txt", index), ant);
       apb_write(`HDFE_REG_OBS_CTRL, 32'h0);
+      if (loop_idle_ant >= 0) loop_log_regs($sformatf("idle%0d", index), loop_idle_ant);
+      if (obs_arg($sformatf("IDLE_RESUME%0d", index), 0) != 0) loop_idle_resume(index);
     end
     for (int a = 0; a < NUM_ANT; a++) if (ants[a]) loop_log_regs($sformatf("end_a%0d", a), a);
   endtask
