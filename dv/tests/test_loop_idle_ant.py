@@ -289,18 +289,13 @@ def check_hold(result, hold, resume):
 
 # tests
 
+# The two tests of a run are neighbours, so that xdist's first chunks give each run's pair to one
+# worker and the two runs go in parallel instead of one waiting on the other's lock.
+
 
 def test_idle_input(sim, hdfe_build, large_only):
     """Antenna 0's input stops before its flip: the others adapt twice each, the flip lands on the first new sample."""
     result = loop_run(hdfe_build, "src", False)
-    assert result.passed, result.summary()
-    problems = check_hold(result, 0, OTHER_UPDATES * len(others(hdfe_build)))
-    assert not problems, "\n".join(problems)
-
-
-def test_idle_dac(sim, hdfe_build, large_only):
-    """As with the input stopped, with antenna 0's m_axis_dac_tready held low."""
-    result = loop_run(hdfe_build, "sink", True)
     assert result.passed, result.summary()
     problems = check_hold(result, 0, OTHER_UPDATES * len(others(hdfe_build)))
     assert not problems, "\n".join(problems)
@@ -342,6 +337,14 @@ def test_idle_claim_access(sim, hdfe_build, large_only):
                         f"the refused request changed them")
     if refused["ADAPT_STALE"] != waiting["ADAPT_STALE"]:
         problems.append(f"ADAPT_STALE {waiting['ADAPT_STALE']} -> {refused['ADAPT_STALE']}, the engine flip was dropped")
+    assert not problems, "\n".join(problems)
+
+
+def test_idle_dac(sim, hdfe_build, large_only):
+    """As with the input stopped, with antenna 0's m_axis_dac_tready held low."""
+    result = loop_run(hdfe_build, "sink", True)
+    assert result.passed, result.summary()
+    problems = check_hold(result, 0, OTHER_UPDATES * len(others(hdfe_build)))
     assert not problems, "\n".join(problems)
 
 
