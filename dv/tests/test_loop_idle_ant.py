@@ -22,8 +22,8 @@ STATE_LANDED = 2
 CLAIM = 1 << 5
 FLIP_REFUSED = 1 << (ml.IRQ_FLIP_REFUSED + HELD)
 
-# LUTs of the build still to be written when the stream is held; the input stops at once,
-# while a held DAC side lets the skid and egress buffers fill first
+# LUTs of the build still to be written when the stream is held. A held DAC side lets the skid
+# and egress buffers fill before the input stops, so it is held earlier.
 LUTS_LEFT = {"src": 0, "sink": 2}
 OTHER_UPDATES = 2
 
@@ -293,7 +293,7 @@ def check_hold(result, hold, resume):
 # worker and the two runs go in parallel instead of one waiting on the other's lock.
 
 
-def test_idle_input(sim, hdfe_build, large_only):
+def test_idle_input(hdfe_build, large_only, sim):
     """Antenna 0's input stops before its flip: the others adapt twice each, the flip lands on the first new sample."""
     result = loop_run(hdfe_build, "src", False)
     assert result.passed, result.summary()
@@ -301,7 +301,7 @@ def test_idle_input(sim, hdfe_build, large_only):
     assert not problems, "\n".join(problems)
 
 
-def test_idle_claim_access(sim, hdfe_build, large_only):
+def test_idle_claim_access(hdfe_build, large_only, sim):
     """While the flip waits: SLVERR and no write on both banks, a software flip refused with pslverr."""
     result = loop_run(hdfe_build, "src", False)
     assert result.passed, result.summary()
@@ -311,7 +311,8 @@ def test_idle_claim_access(sim, hdfe_build, large_only):
     probes = result.probes("pending0")
     for which in (0, 1):
         if probes.get(which) != SLVERR:
-            problems.append(f"LUT bank {which} write with the flip waiting answered {probes.get(which)}, SLVERR expected")
+            problems.append(f"LUT bank {which} write with the flip waiting answered {probes.get(which)}, "
+                            f"SLVERR expected")
     before = result.luts("pending0")
     after = result.luts("probed0")
     for which in (0, 1):
@@ -320,7 +321,8 @@ def test_idle_claim_access(sim, hdfe_build, large_only):
                 problems.append(f"LUT {index} of bank {which} changed by the refused write")
     flip = event_of(result, "loop_swflip", 0)
     if flip is None or flip.fields[2] != "1":
-        problems.append(f"the software request with FLIP answered pslverr {flip.fields[2] if flip else '?'}, 1 expected")
+        problems.append(f"the software request with FLIP answered pslverr {flip.fields[2] if flip else '?'}, "
+                        f"1 expected")
     waiting = result.regs("pending0")
     refused = result.regs("swflip0")
     if waiting["IRQ_STATUS"] & FLIP_REFUSED or not refused["IRQ_STATUS"] & FLIP_REFUSED:
@@ -336,11 +338,12 @@ def test_idle_claim_access(sim, hdfe_build, large_only):
         problems.append(f"EPOCH {waiting['EPOCH']} -> {refused['EPOCH']}, bank {bank(waiting)} -> {bank(refused)}, "
                         f"the refused request changed them")
     if refused["ADAPT_STALE"] != waiting["ADAPT_STALE"]:
-        problems.append(f"ADAPT_STALE {waiting['ADAPT_STALE']} -> {refused['ADAPT_STALE']}, the engine flip was dropped")
+        problems.append(f"ADAPT_STALE {waiting['ADAPT_STALE']} -> {refused['ADAPT_STALE']}, "
+                        f"the engine flip was dropped")
     assert not problems, "\n".join(problems)
 
 
-def test_idle_dac(sim, hdfe_build, large_only):
+def test_idle_dac(hdfe_build, large_only, sim):
     """As with the input stopped, with antenna 0's m_axis_dac_tready held low."""
     result = loop_run(hdfe_build, "sink", True)
     assert result.passed, result.summary()
@@ -348,7 +351,7 @@ def test_idle_dac(sim, hdfe_build, large_only):
     assert not problems, "\n".join(problems)
 
 
-def test_idle_path_reset(sim, hdfe_build, large_only):
+def test_idle_path_reset(hdfe_build, large_only, sim):
     """A path reset of antenna 0 while its flip waits ends the claim and leaves the others' run and output alone."""
     result = loop_run(hdfe_build, "sink", True)
     assert result.passed, result.summary()
@@ -361,7 +364,8 @@ def test_idle_path_reset(sim, hdfe_build, large_only):
     assert pending is not None and pending.fields[1] == "1", f"step {hold}: the engine flip never became pending"
     waiting = result.regs(f"prereset{step}")
     reset = result.regs(f"reset{step}")
-    if waiting["ADAPT_STAT"] & (7 | CLAIM) != STATE_REQUESTED | CLAIM or not waiting["COMMIT_STATUS"] & ml.ST_ENG_PENDING:
+    if waiting["ADAPT_STAT"] & (7 | CLAIM) != STATE_REQUESTED | CLAIM \
+            or not waiting["COMMIT_STATUS"] & ml.ST_ENG_PENDING:
         problems.append(f"before the reset: ADAPT_STAT 0x{waiting['ADAPT_STAT']:08x}, COMMIT_STATUS "
                         f"0x{waiting['COMMIT_STATUS']:08x}, the flip should wait")
     if reset["ADAPT_STAT"] & (7 | CLAIM) != STATE_IDLE:
