@@ -237,6 +237,9 @@ def check_hold(result, hold, resume):
             if (after.get("ADAPT_ITER", 0) > last[ant].get("ADAPT_ITER", 0) and bank(after) != bank(last[ant])
                     and landed is not None and landed.fields[2] == "1"):
                 updates[ant].append(step)
+                if after["ADAPT_STAT"] & (7 | CLAIM) != STATE_LANDED:
+                    problems.append(f"step {step}: antenna {ant} ADAPT_STAT 0x{after['ADAPT_STAT']:08x} after its "
+                                    f"landing, state 2 without the claim expected")
             else:
                 problems.append(f"step {step}: antenna {ant} ADAPT_ITER {last[ant].get('ADAPT_ITER')} -> "
                                 f"{after.get('ADAPT_ITER')}, bank {bank(last[ant])} -> {bank(after)}, "
@@ -248,6 +251,10 @@ def check_hold(result, hold, resume):
                 or not held.get("COMMIT_STATUS", 0) & ml.ST_ENG_PENDING or bank(held) != bank(start):
             problems.append(f"step {step}: antenna {HELD} ADAPT_STAT 0x{held.get('ADAPT_STAT', 0):08x}, "
                             f"COMMIT_STATUS 0x{held.get('COMMIT_STATUS', 0):08x}, its flip should still wait")
+    discards = [result.regs(f"done{step}").get("CAP_DISCARDS") for step in (hold, resume)]
+    if discards[0] != discards[1]:
+        problems.append(f"CAP_DISCARDS {discards[0]} -> {discards[1]} while antenna {HELD} waited, the schedule "
+                        f"should pass it over")
     for ant, steps in updates.items():
         if len(steps) < OTHER_UPDATES:
             problems.append(f"antenna {ant}: {len(steps)} updates landed while antenna {HELD} waited "
