@@ -462,9 +462,12 @@ port request that was already accepted completes.
 cycle of the flip request, and is dropped by a stale or saturated end and
 an abort. From the flip request on, the antenna's bank claim in the
 controller protects the written bank (see Bank claim). ``busy`` is low in
-the cycle of the flip request and in the cycle of ``done`` for a stale or
-saturated end, so the builder takes a new ``start`` in the next cycle,
-whatever the antenna's samples and actuator do. ``start`` must not be
+the cycle of the flip request and in the cycle of ``done`` for a saturated
+end, so the builder takes a new ``start`` in the next cycle, whatever the
+antenna's samples and actuator do. A stale end can come while a LUT port
+request is outstanding, and ``busy`` then stays high until the cycle after
+its response, at most 7 cycles after ``done`` with the port timing of
+``doc/datapath.rst``. ``start`` must not be
 given while ``busy`` is high. An abort or the engine reset stops every
 request in the cycle it is asserted, and ``done`` is not pulsed.
 

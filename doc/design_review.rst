@@ -5,8 +5,9 @@ The architecture was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan and reported the
 faults they could show. A second review of the plan, against the
 requirements, added DR-10 to DR-15. DR-16 was found by the formal proof
-of the LUT port, and DR-17 is a weakness that an earlier release listed
-as a known issue. Each row gives the failing case, its
+of the LUT port, and DR-17 and DR-18 are weaknesses that earlier
+releases listed as known issues. DR-19 was found while DR-18 was worked
+through. Each row gives the failing case, its
 severity, the fix now in the design, and the test or run that covers it.
 
 .. list-table::
@@ -44,10 +45,11 @@ severity, the fix now in the design, and the test or run that covers it.
        intended. A rollback after a software commit reactivates a bank
        that software had left.
      - high
-     - The builder holds its claim until its flip passes the actuator or
-       is refused. Engine flips carry the expected epoch and bank and are
-       refused at landing when either has changed.
-     - ``test_unit_commit.py`` (engine flip refusals on epoch and bank changes), ``test_unit_builder.py::test_builder_claim`` (claim held until the flip lands and the actuator shows the bank, or the flip is refused), ``test_loop_dr.py::test_dr3_claim_through_flip``
+     - The antenna's bank claim is held from the start of its build until
+       its flip passes the actuator or is refused (see DR-18 for where the
+       claim is kept). Engine flips carry the expected epoch and bank and
+       are refused at landing when either has changed.
+     - ``test_unit_commit.py`` (engine flip refusals on epoch and bank changes), ``test_unit_adapt.py::test_adapt_claim`` (claim held until the flip lands and the actuator shows the bank, or the flip is refused), ``test_unit_builder.py::test_builder_claim``, ``test_loop_dr.py::test_dr3_claim_through_flip``
    * - DR-4
      - A path soft reset while a commit is in flight either leaves the
        engine waiting for a token that never comes, or leaves working
@@ -179,3 +181,24 @@ severity, the fix now in the design, and the test or run that covers it.
        loss is flagged with a sticky status bit and an interrupt, and a
        capture that overlaps it is discarded with reason 7.
      - ``test_obs_label_loss.py::test_label_loss`` (a burst of strobes and strobes a symbol apart, both builds)
+   * - DR-18
+     - An antenna's input stops, or its DAC side holds ``tready`` low,
+       after its build and before its flip lands. The shared builder held
+       its claim until the flip passed the actuator, so every other
+       antenna's next run waited at its build phase and adaptation of the
+       whole radio stopped, with no status saying why.
+     - high
+     - The claim is kept per antenna in the controller (``ADAPT_STAT`` bit
+       5) and ends when the flip is refused or has passed the actuator, or
+       on the antenna's path reset. The builder is free for another
+       antenna from the cycle of its flip request.
+     - ``test_loop_idle_ant.py`` (input stopped and DAC ``tready`` held low on antenna 0 while antennas 1 to 3 land two updates each, landing on the first accepted sample checked against the model, bus write and software flip during the wait, path reset during the wait), ``test_unit_adapt.py::test_adapt_claim``, ``test_unit_builder.py::test_builder_next_start``, the ``builder`` tasks of ``make formal`` and ``hdfe_builder_ready_check``
+   * - DR-19
+     - The observation schedule arms on an antenna whose input has stopped
+       and waits for a symbol start that never comes, so no other antenna
+       is captured or adapted again.
+     - high
+     - An antenna whose capture tap has made no beat for 1,024 cycles is
+       not eligible, so the schedule gives it up and goes on with the
+       others. It is eligible again after its next tap beat.
+     - ``test_obs_idle.py`` (input stopped, DAC stalled, give-up while settling, gaps of 1,023 and 1,024 cycles, path and engine reset, both builds, against a model of the schedule), ``test_unit_obs.py::test_obs_tap_idle``, ``hdfe_obs_sched_check``

@@ -17,6 +17,7 @@ RTL = [
     "rtl/hdfe_lut_builder_dp.v",
     "rtl/hdfe_lut_builder.v",
     "rtl/check/hdfe_lut_builder_check.sv",
+    "rtl/check/hdfe_builder_ready_check.sv",
     "dv/unit/builder/tb_builder.sv",
 ]
 
