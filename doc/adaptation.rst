@@ -254,6 +254,8 @@ request, which the builder makes itself with the capture's epoch and live
 bank, counts ``ADAPT_ITER``, records ``ADAPT_LAT`` and the error power of
 the capture, and leaves the antenna in state 1. A landed flip moves to
 state 2. A refused flip returns to state 0 and counts in ``ADAPT_STALE``.
+A flip that is dropped because ``ADAPT_CTRL`` bit 0 was cleared does not
+count, because clearing the bit has already returned the antenna to state 0.
 Rollbacks are requested by the controller. Both kinds share the antenna's
 engine flip slot, and they never meet because a rollback is due only while
 no run of the antenna is in progress.

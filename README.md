@@ -66,8 +66,8 @@ elaborated design for latches, loops and driver faults, `make test` runs
 every unit and top-level test once with line, branch and cover-point
 counters, and `make coverage` merges what that run recorded and fails
 below 90% of lines or branches or on a cover point never hit. `make
-formal` runs the SymbiYosys proofs of the commit engine and the bank
-ownership logic, `make mutants` runs the mutant table, and `make equiv`
+formal` runs the SymbiYosys proofs of the commit engine, the bank
+ownership logic and the LUT builder's readiness, `make mutants` runs the mutant table, and `make equiv`
 repeats the equivalence proofs of the mutants that survive. `.ci/run`
 installs the Python packages in `dv/requirements.txt` and runs lint,
 test, elab, coverage, formal, mutants and equiv. `make papr`, `make
@@ -118,7 +118,9 @@ targets need OpenROAD and Icarus Verilog.
   counters and coherent snapshots.
 - Round-robin observation with settle time, TDD pattern alignment, and
   16,384-sample captures of x, u and y with tags and discard reasons, on
-  downlink symbols labelled by the slot their samples belong to. A slot
+  downlink symbols labelled by the slot their samples belong to. An
+  antenna whose stream has stopped for 1,024 cycles leaves the schedule
+  until its samples flow again. A slot
   strobe that comes too often for the label queue is flagged (status bit
   and interrupt), and no capture overlapping it is kept.
 - Adaptation engine: alignment (integer lag over 64 lags, parabolic
@@ -128,7 +130,11 @@ targets need OpenROAD and Icarus Verilog.
   fixed point rounded to FP32, an FP32 complex Cholesky solver with a
   loaded condition check and diagonal loading, a LUT builder with damping
   against the live set, and a controller with evaluation, rollback and
-  halts. The loop closes from the register reset values. The Gram
+  halts. The loop closes from the register reset values. Each antenna
+  keeps its own claim on its idle bank until its flip has landed or been
+  refused, and the shared builder is free for the next antenna from its
+  flip request, so a flip that waits on a stopped stream holds up only its
+  own antenna. The Gram
   matrix, cross vector and coefficients are readable through the AXI4
   window, with a status word that tells a coherent coefficient set from
   one cut short by an abort, and a matrix-only mode leaves the solve to
@@ -199,13 +205,13 @@ one go, so its wall time is not measured.
 | hdfe_obs_capture (24 capture macros) | 62,736 | 73,860.2 | 245.7 | this release | `make synth` |
 | hdfe_tx_output | 54,507 | 7,036.7 | 56.2 | unchanged since its run | `make synth` |
 | hdfe_dpd_basis | 46,215 | 5,553.4 | 193.0 | this release | `make synth` |
-| hdfe_lut_builder (3 macros) | 36,788 | 5,902.0 | 297.8 | this release | `make synth` |
+| hdfe_lut_builder (3 macros) | 36,414 | 5,880.4 | 287.6 | this release | `make synth` |
 | hdfe_apb_regs | 30,124 | 3,862.2 | 116.0 | this release | `make synth` |
 | hdfe_polar_clip | 28,089 | 3,466.2 | 200.3 | unchanged since its run | `make synth` |
 | hdfe_hb_interp | 14,308 | 1,896.9 | 1,319.5 | unchanged since its run | `make synth` |
 | hdfe_axi_window | 12,376 | 1,682.5 | 351.1 | this release | `make synth` |
-| hdfe_adapt_ctrl | 12,034 | 1,711.9 | 240.5 | unchanged since its run | `make synth` |
-| hdfe_obs_sched | 6,484 | 763.5 | 100.7 | this release | `make synth` |
+| hdfe_adapt_ctrl | 12,105 | 1,710.8 | 223.8 | this release | `make synth` |
+| hdfe_obs_sched | 7,265 | 852.9 | 62.3 | this release | `make synth` |
 | hdfe_commit_engine | 1,531 | 236.6 | 224.8 | this release | `make synth` |
 | hdfe_tx_ingress | 778 | 111.8 | 412.5 | unchanged since its run | `make synth` |
 
@@ -242,7 +248,6 @@ cells):
 | `ADAPT_MARGIN` resets to 4.0, a wide margin for rollback. | In the four-antenna run a good update raised the error power by a factor of 1.54, so 1.25 rolls back good work and 2.0 leaves 1.1 dB of headroom. |
 | Lines and branches not hit: the alignment's delay and step clamps, the solver's handling of non-finite or tiny inputs, the accumulator's block-exponent limits, a zero reciprocal in the CFR excess and one ingress fill state. | No test drives these ranges. They are not excluded, so they count against the coverage figure. |
 | Halt reason 5 (rollback to a bank that is no longer a valid target) cannot be reached from the ports. | Only engine flips change the bank while the engine owns it, and disabling adaptation returns the iteration to idle. `test_loop_halts.py::test_bank_changed_while_disabled` checks the specified outcome instead, and its line is excluded from coverage with this reason. |
-| If no sample is ever accepted after a build, the builder keeps its claim and later builds wait. | The claim ends when the actuator shows the written bank, which needs samples. |
 | Matrix window reads sustain one beat every two cycles. | The matrix memory's read port is shared with the engine. |
 | The write mask of the 1R1W macro is tied high. | The PDK does not state its polarity or the read-during-write behaviour. |
 | The LUT bus port serves one request at a time, about 8 cycles a 16-byte write. | Loading is not throughput-critical. |
