@@ -177,9 +177,12 @@ Registers
 The register file is 32 bits wide on a 16-bit byte address. Accesses to
 an address that is not listed, to an antenna block beyond ``NUM_ANT``,
 writes to read-only registers and refused writes complete with
-``pslverr`` high and change nothing. ``pstrb`` selects the bytes written,
-and a write with ``pstrb`` zero to a writable register completes without
-error and changes nothing. ``pprot`` is ignored.
+``pslverr`` high and change nothing. ``pstrb`` selects the bytes written.
+A write with ``pstrb`` zero changes nothing. It completes without error at
+every listed address, also where the register is read-only or a write
+with bytes selected would be refused, and it does not count as a commit
+request, a cancel or a W1C write. At an address that is not listed it
+answers ``pslverr``. ``pprot`` is ignored.
 
 Every access takes exactly one wait state. In the first cycle of the
 access phase ``pready`` is low and the access acts: a write takes effect,
@@ -217,7 +220,8 @@ Global registers
      - 0
      - bit a holds antenna a's transmit path in reset, bit 8 holds the
        observation and adaptation engine in reset, for as long as the bit
-       is one
+       is one; bits for antennas beyond ``NUM_ANT`` and the other bits
+       read zero
    * - 0x000C
      - ``TIME_LO``
      - RO
@@ -237,7 +241,8 @@ Global registers
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - one enable per ``IRQ_STATUS`` bit
+     - one enable per ``IRQ_STATUS`` bit, stored only where
+       ``IRQ_STATUS`` has the bit
    * - 0x0028
      - ``IRQ_PENDING``
      - RO
@@ -324,7 +329,8 @@ Antenna a's block starts at 0x1000 + 0x400 a.
      - 0 software commit pending, 1 software commit in flight, 2 engine
        flip pending, 3 engine flip in flight, 4 active LUT bank, 5 the
        engine owns the LUT banks, 6 a pending or in-flight software commit
-       carries a flip, 9:8 pending mode
+       carries a flip, 9:8 mode of the pending software commit (zero while
+       none is pending)
    * - 0x110
      - ``EPOCH``
      - RO
@@ -362,7 +368,6 @@ Antenna a's block starts at 0x1000 + 0x400 a.
      - ``DPD_SAT``
      - RO
      - actuator output samples saturated
-
    * - 0x140
      - ``OVP_STATUS``
      - W1C
@@ -475,7 +480,8 @@ both groups, and writes to them are ignored.
    * - 0x24
      - ``TRIM``
      - 0x0000_4000
-     - 15:0 gain I, 31:16 gain Q, 14 fraction bits
+     - complex output gain, 15:0 real part, 31:16 imaginary part, each
+       signed with 14 fraction bits
    * - 0x28
      - ``OUT_CTRL``
      - 0x0000_0001
@@ -597,7 +603,8 @@ Observation registers
    * - 0x0410
      - ``CAP_TIME_LO``
      - RO
-     - time count at the first captured sample, bits 31:0
+     - time count at the first sample of the last finished capture, bits
+       31:0
    * - 0x0414
      - ``CAP_TIME_HI``
      - RO
@@ -605,7 +612,7 @@ Observation registers
    * - 0x0418
      - ``CAP_REASON``
      - RO
-     - 3:0 reason code of the last discard
+     - 3:0 reason code of the last discard, 0 before the first
    * - 0x041C
      - ``CAP_DONE``
      - RO
@@ -630,7 +637,8 @@ Observation registers
    * - 0x0500 to 0x059C
      - ``DL_PATTERN``
      - RW
-     - one word a slot, bit s set when symbol s of that slot is downlink
+     - slot k at 0x0500 + 4 k (k = 0 to 39): 13:0, bit s set when symbol
+       s of that slot is downlink
 
 The discard reason codes are 1 epoch change, 2 antenna muted or
 ramping, 3 path stall, 4 observation gap, 5 symbol that is not downlink,
@@ -720,7 +728,8 @@ answer a write with ``pslverr``, and fields not listed read zero.
      - 0
      - 0 processing, 1 the memory holds a finished matrix, 2 the last
        run's alignment failed, 5:4 antenna of the current or last run,
-       11:8 phase, 15:12 reason of the last solver refusal
+       11:8 phase, 15:12 reason of the last solver refusal (0 until the
+       first refusal, kept through accepted solves)
    * - 0x0844
      - ``ENG_MAT_CYC``
      - RO
@@ -783,7 +792,9 @@ registers take their values when an alignment ends, also when it fails,
 and the accumulation registers and ``ENG_MAT_CYC`` when an accumulation
 completes. A run that is aborted changes neither. Phases, the timing of
 ``ENG_MAT_CYC`` and the iteration rules are given in the adaptation engine
-chapter.
+chapter (``doc/adaptation.rst``), which also lists the codes of the phase
+field, of the ``ADAPT_STAT`` iteration state and of the halt reason. The
+solver refusal reasons are listed in ``doc/solver.rst``.
 
 The per-antenna adaptation status registers are at offsets 0x1C0 to
 0x1E0 of the antenna's block. They are read-only, reset to zero by
@@ -1209,8 +1220,23 @@ Where requests meet
      - the rejection wins, nothing lands
    * - ``CANCEL`` written in the cycle a commit lands
      - the commit lands, the cancel has no effect
+   * - ``CANCEL`` written in the cycle a pending tag is rejected
+     - the tag is rejected and sets the reject bit, the cancel has no
+       effect
    * - software commit and engine flip due on the same sample
      - the software commit lands, the engine flip is refused
+   * - engine flip request in the cycle the engine hands the banks to
+       software (``ADAPT_CTRL`` bit 0 cleared)
+     - the request is refused at once (flip-refused bit)
+   * - software request with ``FLIP`` in the cycle the engine would take
+       the banks
+     - the request is taken, and the engine does not become owner while
+       that commit is pending or in flight
+   * - engine flip request in the cycle a path soft reset of the antenna is
+       asserted
+     - the request is taken, and it is refused (flip-refused bit) on the
+       first sample accepted after release, because the reset stepped the
+       epoch
    * - path soft reset asserted while a commit is pending or in flight
      - the commit is dropped, the active group keeps what had landed
    * - shadow write in the cycle a commit is requested
@@ -1222,6 +1248,10 @@ Where requests meet
        refused
    * - bus write to a LUT bank in the cycle a flip lands
      - refused (SLVERR)
+   * - bus access to a pulse bank of the antenna in the cycle a commit or
+       engine flip lands, or a pulse write beat taken in the cycle before
+     - refused (SLVERR), because the landing cycle counts as in flight and
+       a write beat is checked again in the cycle it writes
    * - bus write to a LUT bank taken in the cycle of a software request
        with ``FLIP``
      - the request is taken, the beat is refused (SLVERR) at its second
@@ -1257,5 +1287,13 @@ Where requests meet
      - the snapshot is taken and the ready bit stays set
    * - window end while the snapshot ready bit is set
      - the window is dropped and the overrun bit is set
+   * - window dropped and a write of one to ``METER_STATUS`` bit 1 in one
+       cycle
+     - the overrun bit stays set
    * - ``METER_LEN`` written while a window runs
      - the running window keeps its length
+   * - ``COEF_MAP`` write in the cycle processing of the antenna starts
+     - the write is taken (``ENG_STATUS`` bit 0 rises in the next cycle)
+       and the run uses the new table
+   * - ``ENG_CTRL`` written in the cycle processing starts
+     - the run keeps the mode from before the write
