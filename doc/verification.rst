@@ -45,17 +45,49 @@ the unit against a calculation written from its document.
    * - unit
      - test
    * - commit engine
-     - ``dv/tests/test_unit_commit.py``
+     - ``dv/tests/test_unit_commit.py``: directed cases (a tag reached in
+       an input gap, time-count jumps on the landing sample and across the
+       carry, engine flips refused for a changed epoch or bank or a
+       software commit on the same sample, release of the banks with a
+       flip pending, commits around the forced token) and random traffic
+       with path resets, every output in every cycle against a reference
+       model, on eight seeds
    * - memory window
-     - ``dv/tests/test_unit_window.py``
+     - ``dv/tests/test_unit_window.py``: every region edge each way,
+       random traffic on both channels and on one target port, throughput,
+       read and write responses held back against each other and a reset
+       in mid-burst, against an address map and target models written from
+       this document, and the final memory contents, on both builds
    * - ingress and CFR stage
-     - ``dv/tests/test_unit_cfr.py``
-   * - interpolator, polar clip, output stage
-     - ``dv/tests/test_unit_out.py``
+     - ``dv/tests/test_unit_cfr.py``: the delay of a disabled stage, flow
+       at full rate, pulse bank swaps with bus traffic (refusals by a
+       generator, a token and the active bank) with and without stalls, a
+       peak cluster with and without stalls that leaves four peaks without
+       a generator, and stage 2, with the stage output, the generator
+       allocation and every bus answer bit for bit against the stage's
+       reference arithmetic
+   * - interpolator, polar clip, output stage, overpower detector and
+       power meter
+     - ``dv/tests/test_unit_out.py``: the halfband include file current
+       with its design script and the six coefficients at unity gain at
+       DC, impulse and random
+       (full-scale) samples through the interpolator, the polar clip under
+       random committed ceilings and the bound of its table, the output
+       stage, the overpower detector firing on bursts, ramping to zero and
+       holding until cleared and unmuted (also with the fault cleared right
+       after the fire), the running window sum of the detector against the
+       direct sum, and every power meter snapshot with odd and short
+       windows, all with and without stalls
    * - basis front end and actuator
-     - ``dv/tests/test_unit_dpd.py``
+     - ``dv/tests/test_unit_dpd.py``: identity tables, one LUT, every LUT,
+       bank flips, refused bus writes (active bank, owner, busy, partial
+       strobe, missing LUT) and the index scale, on both builds, with and
+       without stalls, every output word against the reference arithmetic
    * - observation schedule and capture
-     - ``dv/tests/test_unit_obs.py``
+     - ``dv/tests/test_unit_obs.py``: random scenarios on three seeds and
+       the idle counts of the capture taps, with four and with two
+       antennas, against the bench's reference of the schedule, the
+       downlink labels and the bus port
    * - FP32 add and multiply
      - ``dv/tests/test_unit_fp.py``: corner pairs and 400,000 random pairs
        of each operation bit for bit against NumPy float32 with subnormals
@@ -74,15 +106,20 @@ the unit against a calculation written from its document.
        weak, hot and tiny captures (block exponents from -4 up), a clamped
        peak, stream gaps, abort and reset in mid-pass, every matrix word
        bit for bit against an independent implementation of
-       ``doc/accumulator.rst`` and against float64 within its bound, and
-       the cycle formula
+       ``doc/accumulator.rst`` and against float64 within its bound, the
+       cycle formula, the entry order over the whole triangle, the same
+       1,024 words from the engine-test model, and the checker's stop on a
+       stream sample that no pass requested
    * - solver
      - ``dv/tests/test_unit_solver.py``: random well-conditioned and
        ill-conditioned problems against ``numpy.linalg.lstsq``, the pivot
        threshold on both sides, a collinear matrix, a constant-envelope
        tone, all-zero and zero-basis matrices, too few terms, non-finite
        values, aborts in every phase, the reciprocal square root bit for
-       bit, and untouched memory after every refusal
+       bit, untouched memory after every refusal, every capture of the loop
+       model accepted bit for bit at the reset values, the tone, copied
+       function, empty capture and too few terms still refused at those
+       values, and the stored captures equal to what the loop model gives
    * - LUT builder
      - ``dv/tests/test_unit_builder.py``: random coefficient sets bit for
        bit against a NumPy FP32 evaluation, identity, saturation and
@@ -101,7 +138,11 @@ the unit against a calculation written from its document.
        their refusals, exactly one engine select per access, random mixed
        traffic with gaps and a reset in mid-access, on both builds
    * - register header
-     - ``dv/tests/test_regs_header.py``
+     - ``dv/tests/test_regs_header.py``: ``sw/hdfe_regs.h`` equal to the
+       output of ``sw/gen_regs.py`` and marked as generated, and the
+       addresses of the global, observation and per-antenna register tables
+       and the antenna block base of ``doc/interface.rst`` equal to the
+       header's
 
 Top-level tests
 ---------------
@@ -113,8 +154,9 @@ Top-level tests
      - covers
    * - ``test_ctrl_regs.py``
      - reset values and access rules of every register, computed from the
-       tables of ``doc/interface.rst``, script landing and streams, the
-       cycle watchdog
+       tables of ``doc/interface.rst``, ``COMMIT_CTRL`` reads, a request
+       without byte 0, byte 0 alone and a request refused for two reasons,
+       script landing and streams, the cycle watchdog
    * - ``test_ctrl_commit.py``
      - the three landing modes, the tag lead (at the lead and one cycle
        inside it), forward and backward time-count jumps and a hold with a
@@ -132,8 +174,9 @@ Top-level tests
        the other antennas' DAC streams unchanged beat for beat
    * - ``test_path_bitexact.py``
      - every DAC beat against the model on random and OFDM stimulus on
-       several antennas at once, with gaps and backpressure, and no sample
-       lost or repeated across commits
+       several antennas at once, with gaps and backpressure, no sample
+       lost or repeated across commits, and the stored cancellation pulse
+       equal to the output of its generator script
    * - ``test_path_commits.py``
      - each landing mode seen at the DAC, every setting committed, pulse
        swap, LUT flip on an even sample, peak cluster, threshold raise
@@ -172,20 +215,35 @@ Top-level tests
        ``doc/alignment.rst``
    * - ``test_eng_accum.py``
      - every matrix word bit for bit against the model on two captures
-       with different block exponents, and the pass and cycle registers
-       (DR-8)
+       with different block exponents, the fit solved from each matrix
+       within 1.0 dB of float64, capture buffer and matrix window refused
+       during processing and answered after it, and the pass and cycle
+       registers (DR-8). The large build is an expected failure: there the
+       matrix at block exponent 0 solves 1.45 dB worse than float64 with
+       the current alignment, above the 1.0 dB that the test allows
    * - ``test_eng_abort.py``
-     - capture buffer and matrix window refused during processing and
-       answered after it, engine soft reset, path soft reset and
-       adaptation disabled in alignment and in accumulation, then a clean
+     - an engine soft reset and a path soft reset in alignment and in
+       accumulation and adaptation disabled in alignment, each counted in
+       ``ENG_ABORTS`` and followed by capture buffer, matrix and coefficient
+       reads answered OKAY and a matrix write answered SLVERR, then a clean
        run equal to the model
    * - ``test_loop_dr.py``
      - DR-3, DR-4 (iteration part), DR-7, DR-13 and DR-14 at the top level
    * - ``test_loop_halts.py``
-     - a rollback after a deliberately worse update and each halt reason
+     - a rollback after a deliberately worse update, halt reasons 1 to 4,
+       a re-enable that clears a halt, and banks that software takes back
+       and flips in state 2, after which the engine starts a new iteration.
+       Halt reason 5 is not tested, because no stimulus at the ports can
+       reach it: only engine flips change the bank while the engine owns
+       it, and giving the banks to software returns the iteration to
+       state 0
    * - ``test_loop_targets.py``
-     - the closed loop against ``numpy.linalg.lstsq`` and the builder's
-       LUT contents against the model
+     - the closed loop of ``make aclr-loop`` on one antenna a build: the
+       ACLR target after five updates, ``ADAPT_LAT`` and ``ADAPT_LAT_MAX``
+       under the latency limit, no refusal, rollback or halt, each solve
+       against ``numpy.linalg.lstsq``, the builder's LUT contents against
+       the model bit for bit, and no engine register, coefficient table or
+       delay written before adaptation starts
    * - ``test_loop_idle_ant.py``
      - antenna 0's input stopped, and in a second run its DAC side held,
        during the last LUTs of its build: its flip waits with the bank
@@ -196,7 +254,9 @@ Top-level tests
        software request with ``FLIP`` gets ``pslverr`` and the flip-refused
        bit. A path reset in the second wait, placed in another antenna's
        accumulation, ends the claim and counts ``ADAPT_STALE``, while that
-       run lands its update and the other DAC streams match the model
+       run lands its update and the other DAC streams match the model.
+       Large build only, and skipped in the small build, because the held
+       antenna needs three others beside it
    * - ``test_path_reset_placed.py``
      - a path reset that the engine sees in the first cycle of the
        evaluation (phase 6), and one cycle before, on and after the
@@ -220,11 +280,11 @@ Top-level tests
        ``dv/model/hdfe_model_obs_sched.py`` and a capture of the antenna
        after it resumes
    * - ``test_dir_lut_port.py``
-     - one-beat LUT writes to the idle bank while a flip lands and the path
-       is reset a cycle or a few after it, in 32 rounds that move the
-       landing against the writes. A beat answered OKAY is written and a
-       refused one is not, and the actuator's checker sees no write to the
-       bank it reads
+     - one-beat LUT writes to the idle bank of the first and of the last
+       antenna while a flip lands and the path is reset a cycle or a few
+       after it, in 32 rounds that move the landing against the writes. A
+       beat answered OKAY is written and a refused one is not, and the
+       actuator's checker sees no write to the bank it reads
 
 Directed transmit-path tests
 ----------------------------
@@ -240,52 +300,63 @@ are read back over the window where the specification allows a read.
 .. list-table::
    :header-rows: 1
 
-   * - test
+   * - file
+     - test
      - covers
-   * - ``test_dir_bank_writes_refused_in_flight``
+   * - ``test_dir_commit.py``
+     - ``test_dir_bank_writes_refused_in_flight``
      - back-to-back bursts to both LUT banks and all four pulse banks from
        a flip landing until one sample before its token leaves, and again
        for a commit without a flip. Every burst answers SLVERR,
        the banks are unchanged afterwards, ``COMMIT_STATUS`` shows the
        flight up to the last sample and the inactive banks accept writes
        after it
-   * - ``test_dir_reset_during_commit``
+   * - ``test_dir_commit.py``
+     - ``test_dir_trim_commit_keeps_flipped_bank``
+     - a flip, then a commit that changes only ``TRIM``. The active bank
+       stays, as seen in ``COMMIT_STATUS`` bits 4 and 6 and at the DAC
+   * - ``test_dir_commit.py``
+     - ``test_dir_pulse_swap_in_flight``
+     - both stages swap pulse banks while their generators play pulses
+       that span the token
+   * - ``test_dir_commit.py``
+     - ``test_dir_lut_flip_pair_boundary``
+     - LUT flips requested at an odd and at an even input sample. The pair
+       before the flip comes from the old bank and the pair of the flip
+       from the new bank
+   * - ``test_dir_commit.py``
+     - ``test_dir_active_group_at_landing``
+     - the active group at offset 0x80 for sample, symbol and tag commits.
+       It keeps the old value while a request is pending and shows the new
+       one within one APB poll period (four cycles) after the landing
+       cycle taken from the event log
+   * - ``test_dir_reset.py``
+     - ``test_dir_reset_during_commit``
      - path reset with a flip commit pending, just landed, in mid path and
        one sample before its exit. The commit is dropped while the active
        group, the bank and ``EPOCH`` keep what had landed, the banks answer
        SLVERR in reset, a request and a LUT write straight after release
        land on the forced-token sample and are accepted, and antenna 0
        runs undisturbed
-   * - ``test_dir_trim_commit_keeps_flipped_bank``
-     - a flip, then a commit that changes only ``TRIM``. The active bank
-       stays, as seen in ``COMMIT_STATUS`` bits 4 and 6 and at the DAC
-   * - ``test_dir_threshold_commit_after_peak``
-     - a threshold and pulse bank raise landing 0 to 40 samples after a
-       peak that lies between the old and the new threshold, with later
-       peaks below and above the new threshold
-   * - ``test_dir_reset_leaves_muted``
+   * - ``test_dir_reset.py``
+     - ``test_dir_reset_leaves_muted``
      - an unmuted path is reset. The DAC output is exactly zero through the
        forced token and a commit that keeps the mute, and the unmute ramp
        of the next commit follows the model
-   * - ``test_dir_pulse_swap_in_flight``
-     - both stages swap pulse banks while their generators play pulses
-       that span the token
-   * - ``test_dir_lut_flip_pair_boundary``
-     - LUT flips requested at an odd and at an even input sample. The pair
-       before the flip comes from the old bank and the pair of the flip
-       from the new bank
-   * - ``test_dir_generator_overflow``
+   * - ``test_dir_cfr.py``
+     - ``test_dir_threshold_commit_after_peak``
+     - a threshold and pulse bank raise landing 0 to 40 samples after a
+       peak that lies between the old and the new threshold, with later
+       peaks below and above the new threshold
+   * - ``test_dir_cfr.py``
+     - ``test_dir_generator_overflow``
      - a cluster of sixteen peaks against eight generators. ``CFR1_MISS``,
        ``CFR2_MISS`` and ``CLIP_COUNT`` equal the model counts and no DAC
        sample exceeds the clip ceiling
-   * - ``test_dir_active_group_at_landing``
-     - the active group at offset 0x80 for sample, symbol and tag commits.
-       It keeps the old value while a request is pending and shows the new
-       one within one APB poll period (four cycles) after the landing
-       cycle taken from the event log
 
-An APB read takes three cycles with its wait state, so the last test
-bounds the change to a window of four cycles instead of one cycle.
+An APB read takes three cycles with its wait state, so
+``test_dir_active_group_at_landing`` bounds the change to a window of four
+cycles instead of one cycle.
 
 Phases that bus polling cannot hit are reached through monitors that
 ``dv/tb/hdfe_tb_engmon.sv`` binds into the controller, the LUT builder and
@@ -295,6 +366,44 @@ and a later reset is placed from the same event of the previous run (the
 alignment length, the last LUT's first write to the flip request, or the
 solve start to the first coefficient write). The outcome is checked at the
 registers and the window only.
+
+Model tests and measurement scripts
+-----------------------------------
+
+These files run the reference model alone or drive the top-level
+testbench for a measurement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - checks
+   * - ``test_eng_model.py``
+     - the engine model without RTL: the reciprocal and the FP32 packing,
+       the accumulator's entry order, the alignment model against every
+       bound of the accuracy table of ``doc/alignment.rst`` at four gains
+       without noise and at 60, 40 and 30 dB, noise-free delays made by the
+       receiver model, agreement with a floating-point alignment, failure
+       on silence, matrices that solve within 0.05 dB of a float64 fit at
+       three signal levels, the block exponent range, the NumPy closed loop
+       from about -32 dBc to below -45 dBc in five iterations without a
+       rollback, and the model's coefficient tables equal to the default
+       coefficient set of ``doc/interface.rst``
+   * - ``measure_papr.py``
+     - ``make papr`` and ``test_targets.py``: PAPR and EVM of antenna 0's
+       DAC output (large build by default) on 14 symbols of the 100 MHz
+       256-QAM signal with the tuned CFR settings, against the targets of
+       ``README.md``, and the RTL DAC stream against the model's. It fails
+       on a missed target or a difference, and exits with code 2 when it
+       cannot run
+   * - ``measure_loop.py``
+     - ``make aclr-loop`` and the runs of ``test_loop_targets.py``: the
+       closed loop described under Closed loop, with the ACLR of every LUT
+       state, ``ADAPT_LAT`` and ``ADAPT_LAT_MAX``, each solve against
+       ``numpy.linalg.lstsq`` and each built bank against the builder
+       model. It fails when an antenna misses the ACLR target after five
+       updates or the latency limit of 368,640 cycles, or when a solve or
+       a build does not match
 
 Formal proofs
 -------------
