@@ -420,7 +420,8 @@ Antenna a's block starts at 0x1000 + 0x400 a.
        ``CCDF_THRESHi``, at 0x220 + 4 i
 
 Counters are 32 bits, saturate at the top and are cleared only by the
-hardware reset.
+hardware reset. Offsets 0x15C to 0x17C, between the power meter and the
+coefficient table, answer with ``pslverr``.
 
 Settings group
 ~~~~~~~~~~~~~~
