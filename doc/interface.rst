@@ -178,11 +178,11 @@ The register file is 32 bits wide on a 16-bit byte address. Accesses to
 an address that is not listed, to an antenna block beyond ``NUM_ANT``,
 writes to read-only registers and refused writes complete with
 ``pslverr`` high and change nothing. ``pstrb`` selects the bytes written.
-A write with ``pstrb`` zero changes nothing. It completes without error at
-every listed address, also where the register is read-only or a write
-with bytes selected would be refused, and it does not count as a commit
-request, a cancel or a W1C write. At an address that is not listed it
-answers ``pslverr``. ``pprot`` is ignored.
+A write with ``pstrb`` zero changes nothing and starts nothing (no
+commit request, cancel, W1C clear or single-shot capture). It completes
+without error at every listed address, also where the register is
+read-only or a write with bytes selected would be refused, and answers
+``pslverr`` at an address that is not listed. ``pprot`` is ignored.
 
 Every access takes exactly one wait state. In the first cycle of the
 access phase ``pready`` is low and the access acts: a write takes effect,
@@ -220,8 +220,8 @@ Global registers
      - 0
      - bit a holds antenna a's transmit path in reset, bit 8 holds the
        observation and adaptation engine in reset, for as long as the bit
-       is one; bits for antennas beyond ``NUM_ANT`` and the other bits
-       read zero
+       is one. Bits for antennas beyond ``NUM_ANT`` and the other bits
+       read zero.
    * - 0x000C
      - ``TIME_LO``
      - RO
