@@ -73,6 +73,14 @@ def proven_rows():
     return rows
 
 
+def recorded_seconds(ident):
+    """Longest proof time that proven.tsv gives for the row, 0 if none."""
+    for line in PROVEN.read_text().splitlines():
+        if line.split("\t")[0] == ident:
+            return max((int(value) for value in re.findall(r"(\d+) s\b", line)), default=0)
+    return 0
+
+
 def read_row(ident):
     for line in TABLE.read_text().splitlines():
         fields = line.split("\t")
@@ -240,13 +248,14 @@ def prove(ident, config, build, params):
         return "undecided", f"no setup file for {ident}"
     out_dir = WORK / ident / build
     out_dir.mkdir(parents=True, exist_ok=True)
-    copy_rtl(WORK / ident / "gold", None)
-    copy_rtl(WORK / ident / "gate", row)
+    # each build has its own copies, because the builds of a row run at once
+    copy_rtl(out_dir / "gold", None)
+    copy_rtl(out_dir / "gate", row)
     invariant = HERE / f"{ident}.vh"
     split = invariant.exists()
     try:
-        ports, nexts = elaborate(WORK / ident / "gold", config["unit"], params, "gold_unit", out_dir, split)
-        gate_ports, _ = elaborate(WORK / ident / "gate", config["unit"], params, "gate_unit", out_dir, split)
+        ports, nexts = elaborate(out_dir / "gold", config["unit"], params, "gold_unit", out_dir, split)
+        gate_ports, _ = elaborate(out_dir / "gate", config["unit"], params, "gate_unit", out_dir, split)
         if ports != gate_ports:
             return "counterexample", "the ports differ"
         write_miter(ports, config["resets"], out_dir, invariant if split else None, nexts)
@@ -287,26 +296,33 @@ def main():
             ROWS[ident] = dict(ROWS[ident], unit=args.unit)
     chosen = args.rows or proven_rows()
 
-    # rows run side by side, the builds of one row one after the other
-    def run_row(ident):
-        if ident not in ROWS:
-            return [(False, f"{ident}\tundecided\tno proof configured")]
+    # every build of every row is a job of its own, so the two builds of a row run side by side
+    def run_build(job):
+        ident, build, params = job
         config = ROWS[ident]
-        lines = []
-        for build, params in builds(config):
-            start = time.monotonic()
-            try:
-                result, detail = prove(ident, config, build, params)
-            except Exception as error:  # a runner fault must not pass as a proof
-                result, detail = "error", str(error)
-            seconds = time.monotonic() - start
-            lines.append((result == "proved",
-                          f"{ident}\t{config['unit']}\t{build}\t{result}\t{seconds:.0f} s\t{detail}"))
-        return lines
+        start = time.monotonic()
+        try:
+            result, detail = prove(ident, config, build, params)
+        except Exception as error:  # a runner fault must not pass as a proof
+            result, detail = "error", str(error)
+        seconds = time.monotonic() - start
+        return result == "proved", f"{ident}\t{config['unit']}\t{build}\t{result}\t{seconds:.0f} s\t{detail}"
 
-    jobs = max(1, int(os.environ.get("HDFE_EQUIV_JOBS", 4)))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        outcomes = list(pool.map(run_row, chosen))
+    jobs = []
+    for ident in chosen:
+        if ident in ROWS:
+            jobs += [(ident, build, params) for build, params in builds(ROWS[ident])]
+    # the longest proofs start first
+    jobs.sort(key=lambda job: -recorded_seconds(job[0]))
+    workers = max(1, int(os.environ.get("HDFE_EQUIV_JOBS", 4)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        done = list(pool.map(run_build, jobs))
+    outcomes = []
+    for ident in chosen:
+        if ident not in ROWS:
+            outcomes.append([(False, f"{ident}\tundecided\tno proof configured")])
+        else:
+            outcomes.append([line for job, line in zip(jobs, done) if job[0] == ident])
     failures = 0
     for lines in outcomes:
         for proved, line in lines:
