@@ -69,18 +69,24 @@ def pytest_xdist_make_scheduler(config, log):
     return GroupScheduling(config, log)
 
 
+# longest first: each of these is one closed-loop run of several minutes
+LONG = ("test_loop_idle_ant.py", "test_loop_targets.py")
+
+
 def _rank(item):
     name = item.path.name
-    if name in ("test_loop_targets.py", "test_eng_coef_status.py"):
-        return 0
+    if name in LONG:
+        return 0 if _build_of(item) == "large" else 1
+    if name == "test_eng_coef_status.py":
+        return 2
     if name.startswith("test_unit_"):
-        return 1
-    return 2 if name.startswith("test_loop_") else 3
+        return 3
+    return 4 if name.startswith("test_loop_") else 5
 
 
-# The target runs and the coefficient-status runs are the longest, so they
-# start first and wait for their builds. The unit tests fill the other workers meanwhile, and the other
-# closed-loop runs follow.
+# The closed-loop target runs are the longest, so they start first and wait
+# for their builds. The coefficient-status runs follow, the unit tests fill
+# the other workers meanwhile, and the other closed-loop runs come next.
 def pytest_collection_modifyitems(config, items):
     items.sort(key=_rank)
 

@@ -61,6 +61,9 @@ INITIAL_ONLY = """\
 {obj}: private VK_PCH_I_FAST = $(VK_PCH_I_SLOW)
 {obj}: $(VK_PCH_H).slow.gch
 """
+# Timed initial blocks (the bus and PA models) run for the whole simulation,
+# so their files stay at -O1 unless they are as large as the test coroutine's.
+SLOW_TIMED_BYTES = 4_000_000
 MAKE_JOBS = int(os.environ.get("HDFE_MAKE_JOBS", os.cpu_count() or 8))
 
 RESP = {"OKAY": 0, "SLVERR": 2, "DECERR": 3}
@@ -145,7 +148,7 @@ def _read_list(path, incdirs, sources):
 
 def _digest(build, incdirs, sources):
     digest = hashlib.sha256()
-    digest.update(repr((build, BUILDS[build], VERILATOR_FLAGS, OPT_RULES, INITIAL_ONLY)).encode())
+    digest.update(repr((build, BUILDS[build], VERILATOR_FLAGS, OPT_RULES, INITIAL_ONLY, SLOW_TIMED_BYTES)).encode())
     digest.update(coverage_digest())
     files = list(sources) + tb_files() + sorted(TB_DIR.glob("*.svh"))
     for folder in incdirs:
@@ -212,13 +215,16 @@ def _compile(build, digest, incdirs, sources, folder):
 
 
 def initial_only(folder):
-    """Objects of generated files that define nothing but initial blocks."""
+    """Objects of generated files that define nothing but initial blocks, other than small timed ones."""
     names = []
     for path in sorted(folder.glob("Vhdfe_tb_*.cpp")):
         if "__Slow" in path.name:
             continue
-        functions = re.findall(r"^\S[^\n]*?(\w+)\([^\n]*\) \{$", path.read_text(), re.M)
-        if functions and all("___eval_initial__" in name for name in functions):
+        text = path.read_text()
+        functions = re.findall(r"^\S[^\n]*?(\w+)\([^\n]*\) \{$", text, re.M)
+        if not functions or not all("___eval_initial__" in name for name in functions):
+            continue
+        if "VlCoroutine" not in text or len(text) > SLOW_TIMED_BYTES:
             names.append(path.with_suffix(".o").name)
     return names
 
