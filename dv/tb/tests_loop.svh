@@ -10,6 +10,9 @@
   localparam longint LOOP_FLIP_LIMIT = 8000;
   localparam int LOOP_LUT_BEATS = `HDFE_LUT_ENTRIES / 4;
 
+  import "DPI-C" function int hdfe_tb_branch(input int count);
+  import "DPI-C" function int hdfe_tb_branch_failures();
+
   int loop_ant;
   int loop_align_mark;
   int loop_build_mark;
@@ -218,6 +221,8 @@
     longint lead;
     longint seen_at;
     int resets;
+    int branches;
+    int branch;
     bit seen;
     bit engine;
     engine = kind == "engine_coef";
@@ -232,6 +237,20 @@
     while (mon_now < target - lead) begin
       @(posedge clk);
       #1;
+    end
+    // +BRANCHES copies the run here, and each copy takes its own offset, none
+    // earlier than +EV_AT, so one capture serves every offset
+    branches = obs_arg($sformatf("BRANCHES%0d", index), 0);
+    if (branches > 0) begin
+      branch = hdfe_tb_branch(branches);
+      if (hdfe_tb_branch_failures() != 0) fail("a branch of the run failed");
+      offset = obs_arg($sformatf("EV_AT%0d_%0d", index, branch), offset);
+      target = mon_solve_at + distance + offset;
+      log_event("loop_branch", $sformatf("%0d %0d %0d", index, branch, offset));
+      while (mon_now < target - lead) begin
+        @(posedge clk);
+        #1;
+      end
     end
     resets = engine ? mon_engine_resets : mon_resets[ant];
     apb_write(`HDFE_REG_SOFT_RESET, engine ? OBS_ENGINE : 32'h1 << ant);

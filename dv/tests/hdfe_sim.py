@@ -28,6 +28,10 @@ def tb_files():
     return [TB_DIR / "hdfe_tb_pkg.sv", *models, TB_DIR / "hdfe_tb.sv"]
 
 
+def tb_cpp_files():
+    return sorted(TB_DIR.glob("hdfe_tb_*.cpp"))
+
+
 # the same model as --binary, compiled by make below
 VERILATOR_FLAGS = [
     "--cc",
@@ -64,6 +68,8 @@ INITIAL_ONLY = """\
 # Timed initial blocks (the bus and PA models) run for the whole simulation,
 # so their files stay at -O1 unless they are as large as the test coroutine's.
 SLOW_TIMED_BYTES = 4_000_000
+# the wrappers of DPI imports land in the file of the initial blocks that call them
+INITIAL_TAGS = ("___eval_initial__", "____Vdpiimwrap_")
 MAKE_JOBS = int(os.environ.get("HDFE_MAKE_JOBS", os.cpu_count() or 8))
 
 RESP = {"OKAY": 0, "SLVERR": 2, "DECERR": 3}
@@ -148,9 +154,10 @@ def _read_list(path, incdirs, sources):
 
 def _digest(build, incdirs, sources):
     digest = hashlib.sha256()
-    digest.update(repr((build, BUILDS[build], VERILATOR_FLAGS, OPT_RULES, INITIAL_ONLY, SLOW_TIMED_BYTES)).encode())
+    digest.update(repr((build, BUILDS[build], VERILATOR_FLAGS, OPT_RULES, INITIAL_ONLY, SLOW_TIMED_BYTES,
+                          INITIAL_TAGS)).encode())
     digest.update(coverage_digest())
-    files = list(sources) + tb_files() + sorted(TB_DIR.glob("*.svh"))
+    files = list(sources) + tb_files() + sorted(TB_DIR.glob("*.svh")) + tb_cpp_files()
     for folder in incdirs:
         if folder.is_dir():
             files += sorted(p for p in folder.iterdir() if p.is_file())
@@ -197,6 +204,7 @@ def _compile(build, digest, incdirs, sources, folder):
     command += [f"-I{d}" for d in incdirs] + [f"-I{TB_DIR}"]
     testbench = tb_files()
     command += [str(testbench[0])] + [str(s) for s in sources] + [str(t) for t in testbench[1:]]
+    command += [str(path) for path in tb_cpp_files()]
     log = folder / f"build_{digest}.log"
     with open(log, "w") as out:
         result = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
@@ -222,7 +230,7 @@ def initial_only(folder):
             continue
         text = path.read_text()
         functions = re.findall(r"^\S[^\n]*?(\w+)\([^\n]*\) \{$", text, re.M)
-        if not functions or not all("___eval_initial__" in name for name in functions):
+        if not functions or not all(any(tag in name for tag in INITIAL_TAGS) for name in functions):
             continue
         if "VlCoroutine" not in text or len(text) > SLOW_TIMED_BYTES:
             names.append(path.with_suffix(".o").name)
@@ -375,12 +383,13 @@ def run(
         log = (expired.stdout or b"").decode(errors="replace") + "\nERROR: run timed out"
         returncode = -1
     (outdir / "sim.log").write_text(log)
-    passed = returncode == 0 and re.search(r"^TB PASS$", log, re.M) is not None
-    found = re.search(r"^TB FAIL (\d+) errors$", log, re.M)
+    # every copy of a forked run ends with its own line
+    failed = [int(count) for count in re.findall(r"^TB FAIL (\d+) errors$", log, re.M)]
+    passed = returncode == 0 and not failed and re.search(r"^TB PASS$", log, re.M) is not None
     if passed:
         errors = 0
-    elif found:
-        errors = int(found.group(1))
+    elif failed:
+        errors = sum(failed)
     else:
         errors = -1
     return SimResult(passed, errors, returncode, log, outdir, files)
