@@ -325,8 +325,10 @@ module hdfe_tb_rfloop #(
             end
             hist_re[a][0] = to_real(in_beat[a][32*half+:16]);
             hist_im[a][0] = to_real(in_beat[a][32*half+16+:16]);
-            pa_sample(a, 2 * cycle + longint'(half), re, im);
+            // only the selected antenna reaches the receiver, and the noise
+            // is a function of the sample index, so the others are skipped
             if (a == sel) begin
+              pa_sample(a, 2 * cycle + longint'(half), re, im);
               rx_sample(re, im, 2 * cycle + longint'(half), word);
               out_beat[32*half+:32] = word;
             end
