@@ -529,12 +529,17 @@ test reaches, each with its reason, and these are known issues.
 Cover points
 ~~~~~~~~~~~~
 
-``rtl/check/hdfe_cover_check.sv`` binds the cover points below to the
-commit engine, the overpower detector, the CFR stage, the solver, the
-iteration controller of each antenna and the top. Cover properties are
+``rtl/check/hdfe_cover_check.sv`` binds most of the cover points below
+to the commit engine, the overpower detector, the CFR stage, the solver,
+the iteration controller of each antenna and the top. Cover properties are
 reported as module and property name, covergroup bins as covergroup,
 coverpoint or cross, and bin. Hits are counted from the coverage data,
-because ``get_coverage()`` returns 0 in Verilator.
+because ``get_coverage()`` returns 0 in Verilator. The cover points of the
+bank claim, the shared LUT builder and the idle capture taps are placed in
+the checkers of those units (``hdfe_adapt_check.sv``,
+``hdfe_builder_ready_check.sv`` and ``hdfe_obs_check.sv``), so they are
+reached by the unit benches that read these files as well as by the
+top-level tests.
 
 .. list-table::
    :header-rows: 1
@@ -590,6 +595,38 @@ because ``get_coverage()`` returns 0 in Verilator.
        it stops is valid, and an APB access starts (``apb``) or an AXI
        address or write channel is valid (``axi``) in the first cycle
        after it ends
+   * - ``hdfe_cover_claim.build_beside_waiting_flip``
+     - the builder starts for one antenna while another antenna holds its
+       claim with a builder flip that has neither landed nor been refused
+   * - ``hdfe_builder_ready_check.start_after_flip_request``
+     - the builder starts in the cycle after its flip request
+   * - ``hdfe_adapt_ant_check.claim_ends_at_actuator``,
+       ``claim_ends_by_refusal``, ``claim_ends_by_disable``,
+       ``claim_ends_by_path_reset``
+     - a claim whose flip was requested ends when the actuator shows the
+       written bank, when the commit engine refuses the flip, when the
+       flip is dropped because the engine no longer owns the antenna, and
+       when the antenna's path soft reset is asserted
+   * - ``hdfe_adapt_ant_check.claim_ends_with_build``,
+       ``claim_ends_by_engine_reset``
+     - a claim without a flip request ends with a stale or saturated build
+       or an abort, and with the engine soft reset
+   * - ``hdfe_adapt_ant_check.claim_kept_through_engine_reset``
+     - the engine soft reset is asserted while a claim whose flip was
+       requested is held, and the claim is kept
+   * - ``hdfe_obs_sched_check.armed_idle_tap_given_up``,
+       ``settling_idle_tap_given_up``
+     - the schedule gives up an armed or a settling antenna only because
+       its tap idle count has reached ``HDFE_OBS_TAP_IDLE``
+   * - ``hdfe_obs_sched_check.idle_tap_skipped``
+     - a capture starts while an enabled antenna that is neither quiet nor
+       in reset is left out because its tap is idle
+   * - ``hdfe_obs_sched_check.idle_tap_beat_resumes``
+     - a tap beat arrives on such an antenna, which is eligible again
+       from the next cycle
+   * - ``hdfe_obs_sched_check.armed_tap_beat_at_last_count``
+     - the armed antenna's tap beats with its idle count one below the
+       limit, so the antenna stays armed
 
 The five corner cases of the requirements are
 ``commit_on_shutdown_sample``, ``bank_swap_during_capture``,

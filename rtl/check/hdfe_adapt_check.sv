@@ -93,6 +93,7 @@ module hdfe_adapt_ant_check (
     input logic rst_n,
     input logic hw_rst_n,
     input logic path_live,
+    input logic owned,
     input logic claim,
     input logic requested,
     input logic landed,
@@ -150,6 +151,35 @@ module hdfe_adapt_ant_check (
   assert property (@(posedge clk) disable iff (!hw_rst_n)
       claim && requested && path_live && !requested_end && eng_flip_done |=> claim && landed);
 
+  // how a claim ends
+  logic flip_asked;
+
+  assign flip_asked = requested || bld_flip_req;
+
+  claim_ends_at_actuator :
+  cover property (@(posedge clk) hw_rst_n && path_live && claim && requested && shown &&
+      !eng_flip_refused);
+
+  claim_ends_by_refusal :
+  cover property (@(posedge clk) hw_rst_n && path_live && owned && claim && flip_asked &&
+      eng_flip_refused);
+
+  claim_ends_by_disable :
+  cover property (@(posedge clk) hw_rst_n && path_live && !owned && claim && flip_asked &&
+      eng_flip_refused);
+
+  claim_ends_by_path_reset :
+  cover property (@(posedge clk) hw_rst_n && !path_live && claim && requested);
+
+  claim_ends_with_build :
+  cover property (@(posedge clk) hw_rst_n && path_live && claim && build_end && rst_n);
+
+  claim_ends_by_engine_reset :
+  cover property (@(posedge clk) hw_rst_n && path_live && claim && build_end && !rst_n);
+
+  claim_kept_through_engine_reset :
+  cover property (@(posedge clk) hw_rst_n && path_live && claim && requested && !rst_n);
+
 endmodule
 
 module hdfe_adapt_claim_check #(
@@ -195,6 +225,49 @@ module hdfe_adapt_claim_check #(
   builder_claim_inside :
   assert property (@(posedge clk) disable iff (!rst_n) build_claim && !abort |-> claim_all[proc_ant])
   else $error("builder claim without the antenna's claim");
+
+endmodule
+
+module hdfe_cover_claim #(
+    parameter int NUM_ANT = 4
+) (
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         hw_rst_n,
+    input logic [                          NUM_ANT-1:0] path_rst_n,
+    input logic [                                  1:0] proc_ant,
+    input logic                                         build_start,
+    input logic [                          NUM_ANT-1:0] bld_flip_req,
+    input logic [                          NUM_ANT-1:0] eng_flip_done,
+    input logic [                          NUM_ANT-1:0] eng_flip_refused,
+    input logic [NUM_ANT*`HDFE_ADAPT_STAT_REGS*32-1:0] adapt_stat
+);
+
+  localparam int STAT_W = `HDFE_ADAPT_STAT_REGS * 32;
+
+  logic [NUM_ANT-1:0] claim;
+  logic [NUM_ANT-1:0] others;
+  logic [NUM_ANT-1:0] flip_waits_reg;
+
+  always_comb begin
+    for (int a = 0; a < NUM_ANT; a++) begin
+      claim[a]  = adapt_stat[a*STAT_W+`HDFE_AS_CLAIM_BIT];
+      others[a] = proc_ant != a;
+    end
+  end
+
+  // builder flip requested and neither landed nor refused
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < NUM_ANT; a++) begin
+      if (!hw_rst_n || !path_rst_n[a] || eng_flip_done[a] || eng_flip_refused[a])
+        flip_waits_reg[a] <= 1'b0;
+      else if (bld_flip_req[a]) flip_waits_reg[a] <= 1'b1;
+    end
+  end
+
+  // shared builder beside another antenna's waiting flip
+  build_beside_waiting_flip :
+  cover property (@(posedge clk) rst_n && build_start && |(claim & flip_waits_reg & others));
 
 endmodule
 
@@ -281,6 +354,21 @@ bind hdfe_adapt_ctrl hdfe_adapt_ctrl_check #(
     .ev_engine   (ev_engine)
 );
 
+bind hdfe_adapt_ctrl hdfe_cover_claim #(
+    .NUM_ANT(NUM_ANT)
+) u_cover_claim (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .hw_rst_n        (hw_rst_n),
+    .path_rst_n      (path_rst_n),
+    .proc_ant        (proc_ant),
+    .build_start     (build_start),
+    .bld_flip_req    (bld_flip_req),
+    .eng_flip_done   (eng_flip_done),
+    .eng_flip_refused(eng_flip_refused),
+    .adapt_stat      (adapt_stat)
+);
+
 bind hdfe_adapt_ctrl_mem hdfe_adapt_mem_check u_mem_check (
     .clk            (clk),
     .hw_rst_n       (hw_rst_n),
@@ -310,6 +398,7 @@ bind hdfe_adapt_ctrl_ant hdfe_adapt_ant_check u_ant_check (
     .rst_n           (rst_n),
     .hw_rst_n        (hw_rst_n),
     .path_live       (path_live),
+    .owned           (owned),
     .claim           (claim_reg),
     .requested       (requested_reg),
     .landed          (landed_reg),

@@ -43,6 +43,14 @@ module hdfe_builder_ready_check #(
   assert property (@(posedge clk) disable iff (!rst_n) ended_reg |-> (!busy || asked_reg))
   else $error("builder busy after done with no request outstanding");
 
+  // next build right behind a flip request
+  logic flip_reg;
+
+  always_ff @(posedge clk) flip_reg <= rst_n && (flip_req != '0);
+
+  start_after_flip_request :
+  cover property (@(posedge clk) rst_n && start && flip_reg);
+
 endmodule
 
 bind hdfe_lut_builder hdfe_builder_ready_check #(

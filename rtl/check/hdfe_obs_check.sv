@@ -175,7 +175,12 @@ module hdfe_obs_sched_check #(
     input logic [IDLE_W*NUM_ANT-1:0] idle_count,
     input logic [               1:0] ant_sel,
     input logic                      settling,
-    input logic                      armed
+    input logic                      armed,
+    input logic [               1:0] state,
+    input logic                      wanted,
+    input logic                      capture_start,
+    input logic [    32*NUM_ANT-1:0] obs_ant_ctrl,
+    input logic [       NUM_ANT-1:0] out_quiet
 );
 
   localparam int LIMIT = `HDFE_OBS_TAP_IDLE;
@@ -227,19 +232,59 @@ module hdfe_obs_sched_check #(
   idle_tap_ends_settle :
   assert property (@(posedge clk) disable iff (!rst_n) settling && tap_idle[ant_sel] |=> !settling);
 
+  // give-ups where the idle tap is the only reason
+  localparam logic [1:0] SETTLE = 2'd1;
+  localparam logic [1:0] ARMED = 2'd2;
+
+  logic [3:0] held;
+  logic [3:0] beat;
+  logic [3:0] last_count;
+
+  always_comb begin
+    held       = 4'd0;
+    beat       = 4'(cap_valid);
+    last_count = 4'd0;
+    for (int a = 0; a < NUM_ANT; a++) begin
+      held[a]       = obs_ant_ctrl[32*a+`HDFE_OBS_EN_BIT] && !out_quiet[a] && path_rst_n[a];
+      last_count[a] = int'(idle_count[IDLE_W*a+:IDLE_W]) == LIMIT - 1;
+    end
+  end
+
+  armed_idle_tap_given_up :
+  cover property (@(posedge clk) rst_n && state == ARMED && wanted && !capture_start &&
+      tap_idle[ant_sel] && held[ant_sel]);
+
+  settling_idle_tap_given_up :
+  cover property (@(posedge clk) rst_n && state == SETTLE && wanted && tap_idle[ant_sel] &&
+      held[ant_sel]);
+
+  idle_tap_skipped :
+  cover property (@(posedge clk) rst_n && capture_start && |(held & tap_idle));
+
+  idle_tap_beat_resumes :
+  cover property (@(posedge clk) rst_n && |(held & tap_idle & beat));
+
+  armed_tap_beat_at_last_count :
+  cover property (@(posedge clk) rst_n && state == ARMED && beat[ant_sel] && last_count[ant_sel]);
+
 endmodule
 
 bind hdfe_obs_sched hdfe_obs_sched_check #(
     .NUM_ANT(NUM_ANT),
     .IDLE_W (IDLE_W)
 ) u_obs_sched_check (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .hw_rst_n  (hw_rst_n),
-    .cap_valid (cap_valid),
-    .path_rst_n(path_rst_n),
-    .idle_count(idle_count_reg),
-    .ant_sel   (ant_sel),
-    .settling  (settling),
-    .armed     (armed)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .hw_rst_n     (hw_rst_n),
+    .cap_valid    (cap_valid),
+    .path_rst_n   (path_rst_n),
+    .idle_count   (idle_count_reg),
+    .ant_sel      (ant_sel),
+    .settling     (settling),
+    .armed        (armed),
+    .state        (state_reg),
+    .wanted       (wanted),
+    .capture_start(capture_start),
+    .obs_ant_ctrl (obs_ant_ctrl),
+    .out_quiet    (out_quiet)
 );
