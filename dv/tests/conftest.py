@@ -29,12 +29,22 @@ def _build_of(item):
     return callspec.params.get("hdfe_build") if callspec else None
 
 
+# tests of test_loop_idle_ant.py that read one shared run
+IDLE_RUNS = {
+    "test_idle_input": "src",
+    "test_idle_claim_access": "src",
+    "test_idle_dac": "sink",
+    "test_idle_path_reset": "sink",
+}
+
+
 def _scope(nodeid):
     """Tests that xdist keeps together under --dist loadgroup.
 
     A unit test file shares its benches, so it stays on one worker as under
     --dist loadfile, and the two tests of a target run share its run. Every
-    other top-level test can go to any worker. xdist's own loadgroup does not
+    other top-level test can go to any worker. The tests that read one
+    idle-antenna run stay together too, so no worker waits on another's run. xdist's own loadgroup does not
     group under pytest 9, which drops the group suffix from the test id, so
     the groups are set here.
     """
@@ -44,6 +54,9 @@ def _scope(nodeid):
         return path
     if name == "test_loop_targets.py":
         return f"{path}::{test.partition('[')[2].rstrip(']')}"
+    if name == "test_loop_idle_ant.py":
+        function, _, build = test.partition("[")
+        return f"{path}::{IDLE_RUNS.get(function, function)}[{build}"
     return nodeid
 
 
