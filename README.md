@@ -230,8 +230,8 @@ cells):
 | hdfe_obs_sched | whole | 6,545 | 0 | 769.6 | 42.2% | 52.4 | 66.9 | 319.5 | 47.2 | routed, 0 DRC |
 | hdfe_dpd_mag (of hdfe_dpd_basis) | sub-unit | 6,644 | 0 | 863.4 | 40.4% | 319.2 | 96.0 | 1,036.0 | 48.2 | routed, 0 DRC |
 | hdfe_adapt_ctrl | whole | 14,336 | 0 | | 44.3% | 128.3 (worst corner) | 12.4 (worst corner) | | | stopped in detailed route |
-| hdfe_axi_window | whole | 14,650 | 0 | | 26.9% | 202.6 | 50.8 | | | stopped after detailed placement |
-| hdfe_dpd_lut_lane (one actuator LUT lane) | sub-unit | 11,700 | 1 | | 41.2% | 1,041 | 6.1 | | | stopped after global route |
+| hdfe_axi_window | whole | 14,005 | 0 | 1,891.0 | 28.2% | 221.5 | 31.9 | 393.7 | 50.3 | routed, 0 DRC |
+| hdfe_dpd_lut_lane (one of the actuator's 24 LUT lanes, with its macro) | sub-unit | 11,741 | 1 | 1,788.7 | 41.2% | 1,077.3 | 8.9 | 1,330.5 | 37.5 | routed, 0 DRC |
 
 ## Known issues
 
