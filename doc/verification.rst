@@ -262,10 +262,12 @@ Top-level tests
        evaluation (phase 6), and one cycle before, on and after the
        builder's flip request, each followed by a clean iteration
    * - ``test_eng_coef_status.py``
-     - a path reset on every cycle of the coefficient writes (small build)
-       or at their edges and middle (large build), and an engine reset at
-       the edges and the middle, each followed by a read of the coefficient
-       region and its status word through the window
+     - a path reset on every cycle of the coefficient writes, and an
+       engine reset at their edges and middle, each followed by a read of
+       the coefficient region and its status word through the window. The
+       simulation is forked after the accepted solve of one capture
+       (``dv/tb/hdfe_tb_branch.cpp``), and each copy takes one offset, so
+       the capture and the processing before the writes run once
    * - ``test_obs_label_loss.py``
      - slot strobes one symbol apart, as a burst of six and for 4,000
        samples: the loss event and status bit, the discard of the running
