@@ -752,19 +752,19 @@ The five corner cases of the requirements are
      - measured
    * - lines of the shipped RTL
      - 90%
-     - 99.0% (1,402 of 1,416 points)
+     - 99.0% (1,411 of 1,425 points)
    * - branches of the shipped RTL
      - 90%
-     - 99.2% (1,527 of 1,539 points)
+     - 99.2% (1,533 of 1,545 points)
    * - cover points hit
      - every one
-     - 47 of 47
+     - 61 of 61
    * - exclusions
      -
      - 24
 
 These figures come from one ``.ci/run`` on a clean clone: every unit and
-top-level test of both builds, 727 runs of 16 benches. The points that no
+top-level test of both builds, 827 runs of 16 benches. The points that no
 test reaches are the delay and step clamps of the alignment, the solver's
 handling of a non-finite or tiny input, the block-exponent limits of the
 accumulator, a zero reciprocal in the CFR excess and one fill state of the

@@ -67,10 +67,11 @@ every unit and top-level test once with line, branch and cover-point
 counters, and `make coverage` merges what that run recorded and fails
 below 90% of lines or branches or on a cover point never hit. `make
 formal` runs the SymbiYosys proofs of the commit engine, the bank
-ownership logic and the LUT builder's readiness, `make mutants` runs the mutant table, and `make equiv`
-repeats the equivalence proofs of the mutants that survive. `.ci/run`
-installs the Python packages in `dv/requirements.txt` and runs lint,
-test, elab, coverage, formal, mutants and equiv. `make papr`, `make
+ownership logic and the LUT builder's readiness, `make mutants` runs the
+mutant table, and `make equiv` repeats the equivalence proofs of the
+mutants that survive. `.ci/run` installs the Python packages in
+`dv/requirements.txt`, runs lint, test, elab, coverage, formal, mutants
+and equiv, and prints the wall and CPU time of each stage and in all. `make papr`, `make
 aclr` and `make aclr-loop` measure the targets below, and `make synth`
 synthesizes with the OpenROAD flow and times the netlist with OpenSTA.
 Verilator, slang, Yosys, SymbiYosys with yices, eqy, OpenSTA and the
@@ -160,10 +161,11 @@ targets need OpenROAD and Icarus Verilog.
 | alignment error power without noise, through the receiver model, gains 0.25 to 1.5 | -65 dB or less (`doc/alignment.rst`) | -66.0 to -68.2 dB | `make test` (`test_eng_model.py`) |
 | condition check at reset values: captures accepted, degenerate cases refused | every one | 24 of 24 captures a build accepted, every tone, copy, collinear, empty and too-few case refused | `make test` (`test_unit_solver.py`) |
 | input-to-DAC latency across every commit kind | fixed | 443 input samples | `make test` (`test_path_commits.py`) |
-| line and branch coverage of the RTL, both builds, unit and top-level tests | 90% each | 99.0% of lines (1,402 of 1,416 points) and 99.2% of branches (1,527 of 1,539), 24 exclusions with reasons | `make coverage` |
-| cover points of the test plan | every one hit | 47 of 47 | `make coverage` |
-| formal proofs of commit and bank ownership, one antenna | every property | 6 of 6 tasks pass, every property unbounded (k-induction, depths 6 to 12) | `make formal` |
+| line and branch coverage of the RTL, both builds, unit and top-level tests | 90% each | 99.0% (1,411 of 1,425 points) of lines and 99.2% (1,533 of 1,545) of branches, 24 exclusions with reasons | `make coverage` |
+| cover points of the test plan | every one hit | 61 of 61 | `make coverage` |
+| formal proofs of commit and bank ownership (one antenna) and of the builder's readiness after its flip request (two antennas) | every property | 9 of 9 tasks pass, every property unbounded (k-induction at depths 6 to 12, abc pdr for the builder) | `make formal` |
 | mutants | every one killed or proved equivalent, at most two waived | 45 rows: 37 killed by a testbench check, 6 proved equivalent, 2 waived (M16, M21), no survivor left | `make mutants`, `make equiv` |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores | 30 minutes and under 3 hours of CPU time | 43 min 3 s and 4.32 hours (miss, listed) | `.ci/run` |
 
 PAPR and EVM are measured at the 737.28 Msps DAC output of the large
 build, on one slot of 14 symbols, and the RTL output matches the model
@@ -237,12 +239,12 @@ cells):
 
 | issue | reason |
 | --- | --- |
-| Layout covers four units routed and three stopped runs, and ten units have no layout. `make pnr` as a whole has not been run, and it fails while a unit in `PNR_LAYOUTS` does not route. | The four routed layouts (tx ingress, commit engine, observation schedule, the actuator's magnitude unit) meet 2,712 ps at both corners with no DRC violation. The adaptation controller, the AXI window and one actuator LUT lane with its macro were stopped for time in detailed route, after detailed placement and after global route, with positive slack at the last step they reached. The accumulator, alignment, CFR stage, solver, capture, output, register file, builder, clip and interpolator were not laid out. On this machine about 7,000 cells route in an hour when other builds share it. |
-| No synthesis of the whole top has finished, so the gate-level test has not run on a netlist. | Synthesis of the large-build top ran for 92 minutes without finishing its gate mapping, and the smallest top (one antenna, 8 LUTs, 24 coefficients, 4 lanes) was stopped after 18 minutes of mapping about a million cells. `make synth` runs unit by unit. `dv/gate/hdfe_gate_tb.v` passes on the RTL in Icarus from X, and `make gate-units` passes on the netlists of seven units. |
+| Layout covers six routed layouts (four units whole, two repeated sub-units), and twelve units have no finished layout of this release's RTL. `make pnr` as a whole has not been run, and it fails while a unit in `PNR_LAYOUTS` does not route. | The routed layouts meet 2,712 ps at both corners with no DRC violation. The observation schedule's row comes from the RTL before its idle-tap count, and the adaptation controller's layout of this release was still in detailed route when the release was cut. The interpolator, one CFR pulse generator, one accumulator lane, the alignment's correlator, the clip and the overpower detector were queued or running in one `make pnr` on this machine, which also ran the regressions. The accumulator, alignment, CFR stage, solver, capture, output, register file, builder, clip and interpolator have no finished layout. On this machine a layout of 12,000 to 14,000 cells took 97 to 133 minutes with three cores while other builds ran. |
+| No synthesis of the whole top has finished, so the gate-level test has not run on a netlist. | Synthesis of the large-build top ran for 92 minutes without finishing its gate mapping. `make gate-synth` of the smallest top (one antenna, 8 LUTs, 24 coefficients, 4 lanes) ran for 118 minutes under a 9 GB memory cap and stopped when ABC failed on the accumulator's basis module, the 48th module it mapped, at 8.8 GB. `make synth` runs unit by unit. `dv/gate/hdfe_gate_tb.v` passes on the RTL in Icarus from X, and `make gate-units` passes on the netlists of seven units. |
 | Synthesis of the alignment unit takes about 60 minutes on a loaded machine, at `make synth`'s limit for it, and the accumulator and actuator 28 to 54 minutes. | Flattened, ABC does not finish them. Kept hierarchical, the actuator is mapped with ABC's area script, which makes its lanes about 1.4 times larger. |
 | Before placement 888 pins of the accumulator (13 in each of its 68 lanes) exceed the 320 ps slew limit at 878.7 ps. | They are driven by the per-lane control registers, and the netlist is not buffered before placement. Setup slack is 1,237.0 ps with no endpoint within 10% of the period. |
 | `hdfe_align.v` has about 620 lines of logic, just past the split point. | The equivalence proof of M33 names its peak registers, and the file was left whole. |
-| `.ci/run` takes over the half-hour aim, and its test stage over the ten-minute aim. | On a clean clone with an empty HOME on this 8-core machine, `.ci/run` took 39 minutes 37 seconds: lint 35 s, test 1,938 s (702 passed, 1 expected failure, instrumented), elab 38 s, coverage 8 s, formal 4 s, mutants 262 s with 8 jobs and equiv 89 s. A mutant run of the same RTL in another clone shared the machine for the first 10 minutes of the test stage. The test stage is bound by the closed-loop runs: the coefficient-status test resets the path on every cycle of the coefficient writes, one capture each (18 minutes in the small build), and the two target runs take 6 to 8 minutes each after their builds. |
+| `.ci/run` misses its targets of 30 minutes on 8 cores and 3 hours of CPU time, and at 4.3 hours of CPU time a 2-core machine would need over 2 hours. | On a clean clone of this release with an empty HOME on this 8-core machine, `.ci/run` took 43 min 3 s and 4.32 hours of CPU time (stage wall and CPU: lint 55 s and 55 s, test 1,632 s and 11,496 s with 728 passed, 4 skipped and 1 expected failure, elab 70 s and 88 s, coverage 20 s and 19 s, formal 48 s and 70 s, mutants 585 s and 3,413 s with 8 jobs, equiv 170 s and 408 s), while layouts ran at the lowest priority on the same machine. The release before took 49 min 42 s and 5.5 hours. The coefficient-status sweep now forks one simulation per offset after a single capture, the timed testbench models compile at -O1 and the RF loop models only the observed PA, but the two new idle-antenna runs add about 18 CPU minutes. The test stage is bound by the large-build top compile (6.6 minutes) and the longest closed-loop run after it. Every mutant rebuilds the benches of its test from scratch in its own copy of the tree, which costs most of the mutant stage's CPU time. |
 | An accumulation takes 212,834 cycles in the large build against about 210,000 in the requirements. | 13 passes of 16,256 samples need 211,328 cycles before fill and hand-over. |
 | `test_eng_accum.py::test_accum_exponent` fails in the large build and is marked as an expected failure. | On the first capture the FP32 Gram matrix solves 1.45 dB worse than float64 on the same stream, against the 1.0 dB the test allows. The refined alignment lowers the float64 residual, so the same rounding of the matrix shows as a larger rise. The small build shows 0.63 dB. |
 | `ADAPT_MARGIN` resets to 4.0, a wide margin for rollback. | In the four-antenna run a good update raised the error power by a factor of 1.54, so 1.25 rolls back good work and 2.0 leaves 1.1 dB of headroom. |
@@ -253,4 +255,10 @@ cells):
 | The LUT bus port serves one request at a time, about 8 cycles a 16-byte write. | Loading is not throughput-critical. |
 | The DR-1 tests keep the bus busy through a token's flight but do not write in every single cycle. | The window refuses LUT beats at about 16 beats in 38 cycles. The formal proofs of `make formal` cover every cycle for one antenna. |
 | The formal proof of the LUT port assumes that a flip takes at least 15 cycles from its landing to the actuator, and every proof assumes that the time count never wraps. | The path from the commit engine to the actuator is hundreds of cycles long, and a 64-bit count of 368.64 MHz cycles wraps after about 1,600 years. |
+| The bank-claim ends by a refusal, by a disable and by the engine reset, and a claim kept through the engine reset, are reached only by the controller's unit bench (`test_unit_adapt.py::test_adapt_claim`). | The top-level tests of the waiting flip end the claim by its landing and by a path reset. A refusal because the epoch or live bank moved is not told apart from one because a software commit landed on the same sample. |
+| The idle-antenna tests assume the round-robin capture order 0, 1, 2, 3, 1, 2, 3, and run in the large build only. | A solve refused and taken again would shift the order and fail the test at a named step. The small build has one antenna beside the held one, and the test needs three. |
+| A path reset's clearing of the tap idle count cannot be seen at the ports. | The path leaves reset muted, and the tap beats that follow clear the count anyway. `test_unit_obs.py::test_obs_tap_idle` checks it in the unit bench. |
+| Four meetings of requests have no stated outcome in `doc/interface.rst`. | An AXI read of the capture buffer, matrix or coefficients meeting the start of a capture or of processing (the rule is given at the internal port, not at the AXI beat); `ADAPT_MARGIN`, `ADAPT_CEIL` and `ADAPT_LIMITS` bits 7:0 written during a run; an overpower fire in the first cycle of a path soft reset; the throughput of read and write channels on one window target in the same cycle. |
+| The register unit bench accepts either answer for a write with `pstrb` zero to a read-only or refused register. | `doc/interface.rst` now gives the answer (the write completes without error and acts nowhere), and the bench has not been tightened. |
+| The observation schedule grew by 781 cells (45 flip-flops) with the idle-tap counts, and its worst setup slack fell from 100.7 to 62.3 ps on a path the change did not touch. | The four 11-bit counters should need fewer cells. The cause was not found. |
 | Only 16 mutant rows were drawn for the engine and protection units. | Their 8,700 lines would warrant about 32 at the density of the first table. The draw was held at 16 to keep the mutant run inside the CI time. |
