@@ -180,7 +180,10 @@ condition number of `numpy.linalg.lstsq`. `make aclr-loop` adapts every
 antenna of both builds. `test_loop_targets.py` checks the same targets on
 every `make test` with one antenna a build (large antenna 0 with the
 first PA model, -58.8 dBc, and small antenna 1 with the second, -58.8
-dBc), so that CI stays within its time.
+dBc), so that CI stays within its time. `make papr`, `make aclr` and `make
+aclr-loop` were not run again on this release's RTL, whose changes are
+confined to the builder, the controller and the observation schedule.
+`test_loop_targets.py` passed on it in the final `.ci/run`.
 
 The whole large-build top did not finish synthesis on this machine, so
 `make synth` synthesizes each unit on its own at full size (large-build
