@@ -1,6 +1,8 @@
 `include "hdfe_defs.vh"
 
-module hdfe_align_corr (
+module hdfe_align_corr #(
+    parameter integer LANES = `HDFE_ALIGN_LANES
+) (
     input  wire                            clk,
     input  wire                            rst_n,
     input  wire                            abort,
@@ -12,7 +14,6 @@ module hdfe_align_corr (
     output wire [2*`HDFE_ALIGN_CORR_W-1:0] m_corr
 );
 
-  localparam integer LANES = `HDFE_ALIGN_LANES;
   localparam integer ACC_W = `HDFE_ALIGN_CORR_W;
   localparam integer PROD_W = 2 * `HDFE_SAMPLE_W;
   localparam integer SUM_W = PROD_W + 1;
