@@ -75,11 +75,12 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# The AXI window's memory ports give it 3,170 pins and the register file's
-# setting outputs 7,390, more than the edge of a core at 40% holds, so their
-# cores are made larger.
+# The AXI window's memory ports give it 3,170 pins, the engine registers
+# 2,930 and the register file's setting outputs 7,390, more than the edge of
+# a core at 40% holds, so their cores are made larger.
 HDFE_CORE_UTIL_hdfe_axi_window := 25
 HDFE_CORE_UTIL_hdfe_apb_regs   := 11
+HDFE_CORE_UTIL_hdfe_adapt_regs := 30
 
 export CORE_UTILIZATION = $(or $(HDFE_CORE_UTIL_$(HDFE_UNIT)),40)
 export PLACE_DENSITY    = 0.5
