@@ -497,3 +497,43 @@ def test_checker_flags_unrequested_sample(simulator):
     assert code != 0, log[-4000:]
     assert "stream sample while no pass is open" in log, log[-4000:]
     assert PASS_LINE not in log
+
+
+# block exponent at its limits: z_peak bits, the stream scale and the q that doc/accumulator.rst gives
+PEAK_LIMITS = {
+    "peak_zero": (0x0000_0000, "tiny", -14),
+    "peak_low": (0x2180_0000, "tiny", -14),
+    "peak_infinite": (0x7F80_0000, "hot", 3),
+    "peak_high": (0xC500_0000, "hot", 3),
+}
+
+
+def case_peak_limit(build, name):
+    peak_bits, stream, _ = PEAK_LIMITS[name]
+    rng = np.random.default_rng(list(PEAK_LIMITS).index(name) + 70)
+    case, _ = (case_tiny if stream == "tiny" else case_hot)(build, rng)
+    case.peak_bits = peak_bits
+    return case
+
+
+@pytest.mark.parametrize("name", list(PEAK_LIMITS))
+def test_block_exponent_limits(simulator, name):
+    """z_peak of exponent field 0 or 255 or beyond the clamp, every matrix word bit for bit."""
+    build, binary = simulator
+    count = BUILDS[build]["NUM_COEF"]
+    case = case_peak_limit(build, name)
+    assert block_exponent(case.peak_bits) == PEAK_LIMITS[name][2]
+    directory = BUILD / f"{build}_{name}"
+    case.write(directory)
+    code, log = ub.run(binary, directory, [f"+dir={directory}", "+seed=3"], 3, timeout=1800)
+    ub.expect_pass(code, log, PASS_LINE)
+    result = result_line(log)
+    assert result["passes"] == -(-(count * (count + 1) // 2) // BUILDS[build]["NUM_LANES"])
+    assert result["valid"] == SAMPLES - FIRST_TERM
+    got = read_matrix(directory)
+    want = expected_matrix(case)
+    wrong = [address for address in range(WORDS) if got[address] != want[address]]
+    assert not wrong, f"{len(wrong)} entries differ, first {wrong[:8]}: got {got[wrong[0]]:016x} want {want[wrong[0]]:016x}"
+    # the peak bounds every sample at q = 3, so the float64 bound holds there too
+    if PEAK_LIMITS[name][2] == 3:
+        check_float(case, got, count)

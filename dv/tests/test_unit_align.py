@@ -357,3 +357,124 @@ def test_no_energy_fails(simulator, silent):
     assert result["cycles"] == FAIL_CYCLES[silent], result["cycles"]
     for key in ("lag", "frac", "gain_i", "gain_q", "err", "z_peak"):
         assert result[key] == 0, key
+
+
+# delays beyond the correlation range, so the delay steps and the delay clamp act
+# (tau, gain, delay after each step as doc/alignment.rst gives it)
+CLAMP_CASES = {
+    "below_range": (-33.3, gain_of(1.0, 30), [hdfe_model_align.D_LOW, hdfe_model_align.D_LOW]),
+    "above_range": (32.2, gain_of(0.7, -140), [hdfe_model_align.D_HIGH, hdfe_model_align.D_HIGH]),
+}
+
+
+def unclamped_steps(case, model):
+    """DELTA of both steps before its clamp, from the sums S and P of doc/alignment.rst."""
+    u_i, u_q = hdfe_model_align.split(capture_words(case.u))
+    y_i, y_q = hdfe_model_align.split(capture_words(case.y))
+    index = np.arange(FIRST, FIRST + STREAM)
+    su_i, su_q = u_i[index], u_q[index]
+    delay = model.delays[0]
+    _, inverse, shift = hdfe_model_align.gain_solve(*hdfe_model_align.interpolate(y_i, y_q, delay), su_i, su_q)
+    steps = []
+    for _ in range(2):
+        z_i, z_q = hdfe_model_align.normalized(*hdfe_model_align.interpolate(y_i, y_q, delay), inverse, shift)
+        e_i, e_q = np.clip(z_i - su_i, -32768, 32767), np.clip(z_q - su_q, -32768, 32767)
+        d_i, d_q = u_i[index + 1] - u_i[index - 1], u_q[index + 1] - u_q[index - 1]
+        slope = int(np.dot(e_i, d_i) + np.dot(e_q, d_q))
+        energy = int(np.dot(d_i, d_i) + np.dot(d_q, d_q))
+        q_m, _, q_e = hdfe_model_align.mul(hdfe_model_align.norm(slope),
+                                           hdfe_model_align.recip(hdfe_model_align.norm(energy)))
+        step = hdfe_model_align.round_shift(q_m, -(q_e + 17))
+        steps.append(step)
+        delay = min(max(delay - min(max(step, -32768), 32768), hdfe_model_align.D_LOW), hdfe_model_align.D_HIGH)
+    return steps
+
+
+@pytest.mark.parametrize("name", list(CLAMP_CASES))
+def test_delay_clamps(simulator, name):
+    """The step clamp to half a sample and the delay clamp to [-32.5, 31.5) samples, bit for bit."""
+    tau, gain, delays = CLAMP_CASES[name]
+    case = Case(61, tau, gain, 40)
+    model = model_align(case)
+    steps = unclamped_steps(case, model)
+    assert all(abs(step) > 32768 for step in steps), steps
+    assert model.delays[1:] == delays
+    edge = hdfe_model_align.LAG_LOW if tau < 0 else hdfe_model_align.LAG_HIGH
+    assert model.peak == edge
+
+    result = run(simulator, f"clamp_{name}", case, 61)
+    assert result["fail"] == 0
+    assert result["cycles"] == EDGE_RUN_CYCLES, result["cycles"]
+    lag = (delays[-1] + 32768) >> 16
+    assert result["lag"] == lag
+    assert result["frac"] == (delays[-1] - 65536 * lag) / 65536.0
+    check_model(case, result)
+    records = result["z"]
+    assert len(records) == 2 * STREAM and records[:STREAM] == records[STREAM:]
+    z, u = stream_samples(records[:STREAM])
+    assert np.array_equal(u, case.u[FIRST:FIRST + STREAM])
+    peak = max(int(v.real) ** 2 + int(v.imag) ** 2 for v in z)
+    assert peak <= result["z_peak"] * 2.0**30 <= peak * (1 + 2.0**-23)
+
+
+class ConstructedCase(Case):
+    """A capture given sample by sample, x equal to u."""
+
+    def __init__(self, u, y):
+        self.tau, self.gain, self.snr_db = 0.0, 1.0, None
+        self.u = quantize(u)
+        self.y = quantize(y)
+        self.x = self.u.copy()
+        self.ideal = y * 32768
+
+
+def flat_case():
+    """Constant u and y: every lag ties, so the peak is lag -32, and P = 0 makes both steps zero."""
+    u = np.full(CAP, 0.3 - 0.1j)
+    return ConstructedCase(u, 0.8j * u)
+
+
+def orthogonal_case():
+    """u on every fourth sample, its second half a copy of its first, and y = u(n - 5) with the
+    sign of the second half turned, so C(5) is not zero while the first gain sum G is exactly zero."""
+    rng = np.random.default_rng(63)
+    half = STREAM // 2
+    u = np.zeros(CAP, dtype=complex)
+    first = FIRST + np.arange(0, half, 4)
+    u[first] = (rng.standard_normal(len(first)) + 1j * rng.standard_normal(len(first))) * 0.2
+    u[first + half] = u[first]
+    y = np.zeros(CAP, dtype=complex)
+    y[first + 5] = u[first]
+    y[first + half + 5] = -u[first]
+    return ConstructedCase(u, y)
+
+
+def test_flat_capture_steps(simulator):
+    """DELTA is zero when P is zero, so the delay stays at the peak of lag -32."""
+    case = flat_case()
+    model = model_align(case)
+    assert not model.fail and model.peak == hdfe_model_align.LAG_LOW
+    assert model.delays == [65536 * hdfe_model_align.LAG_LOW] * 3
+    result = run(simulator, "flat", case, 62)
+    assert result["fail"] == 0
+    assert result["cycles"] == EDGE_RUN_CYCLES, result["cycles"]
+    assert (result["lag"], result["frac"]) == (hdfe_model_align.LAG_LOW, 0.0)
+    check_model(case, result)
+
+
+def test_zero_gain_sum_fails(simulator):
+    """G zero at the first gain solve fails there, with every result zero."""
+    case = orthogonal_case()
+    u_i, u_q = hdfe_model_align.split(capture_words(case.u))
+    y_i, y_q = hdfe_model_align.split(capture_words(case.y))
+    stream = slice(FIRST, FIRST + STREAM)
+    gain_sum = np.dot(y_i[FIRST + 5:FIRST + 5 + STREAM] + 1j * y_q[FIRST + 5:FIRST + 5 + STREAM],
+                      u_i[stream] - 1j * u_q[stream])
+    assert gain_sum == 0
+    model = model_align(case)
+    assert model.fail and model.peak == 5 and model.delays == [5 * 65536]
+    result = run(simulator, "zero_gain_sum", case, 63, passes=0)
+    assert result["fail"] == 1
+    assert result["cycles"] == FAIL_CYCLES["faint"], result["cycles"]
+    for key in ("lag", "frac", "gain_i", "gain_q", "err", "z_peak"):
+        assert result[key] == 0, key

@@ -551,3 +551,52 @@ def test_second_stage_words(binaries, seed_value):
     reference, checked = run_case(binaries, 1, "swap", seed_value)
     assert checked > 3000
     assert reference.allocated[0]
+
+
+# excess at the ends of its range: a zero threshold gives T / |x| = 0, so G clamps at 32767, and a peak
+# just above its threshold gives T / |x| above one after rounding, so G clamps at 0
+ZERO_THRESHOLD_PEAKS = [(1, 0), (1, -1), (-1, 1), (32767, 255), (-32768, -32768), (12000, -5000), (-3, 2)]
+EDGE_THRESHOLD = 248
+EDGE_PEAKS = [(248, 1), (-248, 1), (1, -248)]
+
+
+def scenario_excess(seed_value):
+    stim = Stimulus(seed_value)
+    stim.write_bank(1, pulse_complex(6.0, 0.3))
+    stim.quiet()
+    stim.commit(0, 1, 1, 16)
+    stim.sample(0, 0, 0)
+    for i, q in ZERO_THRESHOLD_PEAKS:
+        for _ in range(40):
+            stim.sample(0, 0, 0)
+        stim.sample(0, i, q)
+    for _ in range(200):
+        stim.sample(0, 0, 0)
+    stim.commit(EDGE_THRESHOLD, 1, 1, 16)
+    stim.sample(SB_TOK, 0, 0)
+    for i, q in EDGE_PEAKS:
+        for _ in range(40):
+            stim.sample(0, 0, 0)
+        stim.sample(0, i, q)
+    for _ in range(300):
+        stim.sample(0, 0, 0)
+    return stim
+
+
+SCENARIOS["excess"] = (scenario_excess, {"STROBE": 50})
+SCENARIOS["excess_stalled"] = (scenario_excess, {"STALL": 85, "GAP": 5})
+
+
+@pytest.mark.parametrize("name", ["excess", "excess_stalled"])
+def test_excess_limits(binaries, name):
+    """G = 1 - T / |x| clamped to 32767 for a zero threshold and to 0 just above a threshold, bit for bit."""
+    reference, checked = run_case(binaries, 0, name, 19)
+    assert checked == len(reference.epochs[0]["samples"])
+    peaks = {(signed16(reference.epochs[0]["samples"][p.index][1]),
+              signed16(reference.epochs[0]["samples"][p.index][1] >> 16)): p for p in reference.allocated[0]}
+    assert reference.misses == 0
+    assert sorted(peaks) == sorted(ZERO_THRESHOLD_PEAKS + EDGE_PEAKS)
+    for i, q in ZERO_THRESHOLD_PEAKS:
+        assert peaks[(i, q)].excess == ((i * 32767 + 16384) >> 15, (q * 32767 + 16384) >> 15)
+    for i, q in EDGE_PEAKS:
+        assert peaks[(i, q)].excess == (0, 0)

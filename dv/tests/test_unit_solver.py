@@ -582,3 +582,170 @@ def test_solver_cases_current():
         assert made.entries[:len(stored.entries)] == stored.entries[:len(made.entries)], \
             f"{build}: dv/tests/cases/solver_captures_{build}.npz is out of date, " \
             f"run python3 dv/model/hdfe_model_loop.py --build {build} --solver-cases"
+
+
+# non-finite, subnormal and tiny entries
+
+SMALLEST_PIVOT = 2.0**-125
+
+
+def diagonal_image(num_coef, diagonal=1.0, cross=0.5 - 0.25j, energy=100.0, terms=float(TERMS)):
+    """Identity-like Gram matrix with the given diagonal, every off-diagonal entry zero."""
+    words = [0] * MAT_WORDS
+    for i in range(num_coef):
+        words[i * (i + 1) // 2 + i] = f32_bits(diagonal)
+    gram_n = num_coef * (num_coef + 1) // 2
+    for i in range(num_coef):
+        words[gram_n + i] = (f32_bits(complex(cross).imag) << 32) | f32_bits(complex(cross).real)
+    words[gram_n + num_coef] = (f32_bits(terms) << 32) | f32_bits(energy)
+    return words + [MARK] * COEF_WORDS
+
+
+def set_word(bits, address, real=None, imag=None):
+    """One matrix word with its real or imaginary bits replaced."""
+    word = bits[address]
+    if real is not None:
+        word = (word & ~0xFFFFFFFF) | real
+    if imag is not None:
+        word = (word & 0xFFFFFFFF) | (imag << 32)
+    bits[address] = word
+
+
+def diagonal_address(index):
+    return index * (index + 1) // 2 + index
+
+
+def edge_case(name, num_coef):
+    """Image, settings and the reason that doc/solver.rst gives for each case."""
+    gram_n = num_coef * (num_coef + 1) // 2
+    count = gram_n + num_coef
+    settings = {}
+    bits = diagonal_image(num_coef)
+    if name == "energy_nan":
+        set_word(bits, count, real=0x7FC00000)
+        wanted = REFUSE_NONFINITE
+    elif name == "terms_inf":
+        set_word(bits, count, imag=0x7F800000)
+        wanted = REFUSE_NONFINITE
+    elif name == "energy_inf":
+        set_word(bits, count, real=0xFF800000)
+        wanted = REFUSE_NONFINITE
+    elif name == "diagonal_inf":
+        set_word(bits, diagonal_address(num_coef // 2), real=0x7F800000)
+        wanted = REFUSE_NONFINITE
+    elif name == "diagonal_nan":
+        set_word(bits, diagonal_address(num_coef - 1), real=0xFFC00001)
+        wanted = REFUSE_NONFINITE
+    elif name == "diagonal_imag_nan":
+        # the imaginary part of a diagonal entry is an input entry and is scaled by the check load
+        set_word(bits, diagonal_address(3), imag=0x7FC00000)
+        wanted = REFUSE_NONFINITE
+    elif name == "diagonal_subnormal":
+        # taken as zero, so pivot 2 is zero
+        set_word(bits, diagonal_address(2), real=0x00400000)
+        wanted = REFUSE_SINGULAR
+    elif name == "diagonal_tiny":
+        # a normal pivot below 2^-125
+        set_word(bits, diagonal_address(1), real=f32_bits(2.0**-126 * 1.5))
+        wanted = REFUSE_SINGULAR
+    elif name == "solve_pivot_tiny":
+        # a small negative load takes pivot 4 of the solve from 2^-120 to 0.75 2^-125, after the check passed
+        small = np.float32(2.0**-120)
+        set_word(bits, diagonal_address(4), real=f32_bits(small))
+        trace = np.float32(0.0)
+        for i in range(num_coef):
+            trace = np.float32(trace + (small if i == 4 else np.float32(1.0)))
+        scale = np.float32(trace * np.float32(1.0 / num_coef))
+        delta = np.float32(-(2.0**-120) * (1 - 1.5 / 64) / float(scale))
+        pivot = np.float32(small + np.float32(scale * delta))
+        assert 2.0**-126 <= pivot < SMALLEST_PIVOT, pivot
+        settings = {"delta": float(delta)}
+        wanted = REFUSE_NONFINITE
+    elif name == "solve_pivot_negative":
+        # a negative load takes every solve pivot below zero after the check has passed
+        settings = {"delta": -2.0}
+        wanted = REFUSE_NONFINITE
+    elif name == "update_overflow":
+        # R[0][1] = G[0][1] / sqrt(G[0][0]) is near 1e35, so its square overflows in the update of pivot 1
+        set_word(bits, diagonal_address(0), real=f32_bits(1e-30))
+        set_word(bits, 1 * 2 // 2 + 0, real=f32_bits(1e20))
+        wanted = REFUSE_NONFINITE
+    elif name == "solution_overflow":
+        # the forward solution y = 1e35 is finite, and w = r y = 1e45 overflows in the back substitution
+        for i in range(num_coef):
+            set_word(bits, diagonal_address(i), real=f32_bits(1e-20))
+        set_word(bits, gram_n + 6, real=f32_bits(1e25))
+        settings = {"delta": 0.0, "min_energy": 1e-30}
+        wanted = REFUSE_NONFINITE
+    elif name in ("pivot_infinite", "pivot_nan"):
+        # eps and every threshold are not finite, so the first loaded check pivot is not finite
+        settings = {"pivot": float("inf") if name == "pivot_infinite" else float("nan")}
+        wanted = REFUSE_NONFINITE
+    elif name in ("pivot_tiny", "pivot_subnormal"):
+        # eps = ADAPT_PIVOT 2^-3 falls below the smallest normal and becomes zero, so the check load is off
+        settings = {"pivot": 2.0**-124 if name == "pivot_tiny" else 1e-40}
+        wanted = 0
+    elif name == "delta_nan":
+        settings = {"delta": float("nan")}
+        wanted = REFUSE_NONFINITE
+    elif name == "min_energy_nan":
+        # an FP32 comparison with a NaN is false, so neither energy test refuses
+        settings = {"min_energy": float("nan")}
+        wanted = 0
+    elif name == "min_energy_inf":
+        settings = {"min_energy": float("inf")}
+        wanted = REFUSE_EMPTY
+    elif name == "energy_negative":
+        set_word(bits, count, real=f32_bits(-5.0))
+        wanted = REFUSE_EMPTY
+    elif name == "diagonal_negative":
+        set_word(bits, diagonal_address(num_coef - 3), real=f32_bits(-1.0))
+        wanted = REFUSE_SINGULAR
+    elif name == "subnormal_entries":
+        # subnormal off-diagonal and cross entries are taken as zero and the solve is accepted
+        set_word(bits, diagonal_address(5) - 2, real=0x00000001, imag=0x80700000)
+        set_word(bits, gram_n + 7, real=0x80000003, imag=0x007FFFFF)
+        wanted = 0
+    elif name == "tiny_accepted":
+        # every pivot just above 2^-125 with the check load off is still usable
+        for i in range(num_coef):
+            set_word(bits, diagonal_address(i), real=f32_bits(2.0**-124))
+        settings = {"delta": 0.0, "pivot": 0.0, "min_energy": 0.0}
+        wanted = 0
+    else:
+        raise ValueError(name)
+    return bits, settings, wanted
+
+
+EDGE_CASES = ["energy_nan", "terms_inf", "energy_inf", "diagonal_inf", "diagonal_nan", "diagonal_imag_nan",
+              "diagonal_subnormal", "diagonal_tiny", "solve_pivot_tiny", "solve_pivot_negative",
+              "update_overflow", "solution_overflow", "pivot_infinite",
+              "pivot_nan", "pivot_tiny", "pivot_subnormal", "delta_nan", "min_energy_nan", "min_energy_inf",
+              "energy_negative", "diagonal_negative", "subnormal_entries", "tiny_accepted"]
+
+
+# cases where the design disagrees with doc/solver.rst
+EDGE_XFAIL = {
+    "min_energy_nan": "with ADAPT_MIN_E a NaN the solver refuses with reason 2, although the FP32 comparisons "
+                      "E < ADAPT_MIN_E and trace < ADAPT_MIN_E are false",
+}
+
+
+@pytest.mark.parametrize("name", [pytest.param(name, marks=pytest.mark.xfail(strict=True, reason=EDGE_XFAIL[name]))
+                                  if name in EDGE_XFAIL else name for name in EDGE_CASES])
+def test_solver_edge_inputs(simulator, name):
+    """Refusal reason of doc/solver.rst for non-finite, subnormal and tiny inputs, and the FP32 model's result."""
+    num_coef, binary = simulator
+    bits, settings, wanted = edge_case(name, num_coef)
+    values = {"delta": DELTA, "pivot": PIVOT, "min_energy": MIN_ENERGY, "min_valid": MIN_VALID} | settings
+    model = model_outcome(bits, num_coef, **values)
+    assert model.reason == wanted, f"the model gives reason {model.reason}, doc/solver.rst {wanted}"
+    refused, reason, _, writes, out = run(binary, f"k{num_coef}_edge_{name}", bits, **values)
+    if wanted:
+        assert (refused, reason, writes) == (1, wanted, 0)
+        check_untouched(bits, out, num_coef)
+        return
+    assert (refused, reason, writes) == (0, 0, num_coef)
+    check_accepted(bits, out, num_coef)
+    seen = coefficients(out, num_coef)
+    assert np.array_equal(seen, model.coefs), (seen[:4], model.coefs[:4])
