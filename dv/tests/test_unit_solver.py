@@ -749,3 +749,26 @@ def test_solver_edge_inputs(simulator, name):
     check_accepted(bits, out, num_coef)
     seen = coefficients(out, num_coef)
     assert np.array_equal(seen, model.coefs), (seen[:4], model.coefs[:4])
+
+
+MIN_VALID_VALUES = [0] + [1 << bit for bit in range(16)] + [3, 0x2001, 12345, 0xFFFF]
+
+
+def test_solver_min_valid_conversion(simulator):
+    """N against ADAPT_MIN_N converted exactly to FP32, at every leading-one position of the setting."""
+    num_coef, binary = simulator
+    energy_index = num_coef * (num_coef + 1) // 2 + num_coef
+    problems = []
+    for min_valid in MIN_VALID_VALUES:
+        # terms equal to the setting pass the count test, and the empty energy then refuses with reason 2
+        cases = [(min_valid, REFUSE_EMPTY)] + ([(min_valid - 1, REFUSE_FEW)] if min_valid else [])
+        for terms, wanted in cases:
+            bits = diagonal_image(num_coef, energy=0.0, terms=float(terms))
+            assert bits[energy_index] >> 32 == f32_bits(terms)
+            model = model_outcome(bits, num_coef, min_valid=min_valid)
+            refused, reason, _, writes, out = run(binary, f"k{num_coef}_min_valid_{min_valid}_{terms}", bits,
+                                                  min_valid=min_valid)
+            if model.reason != wanted or (refused, reason, writes) != (1, wanted, 0):
+                problems.append(f"ADAPT_MIN_N {min_valid}, N {terms}: reason {reason}, model {model.reason}, "
+                                f"expected {wanted}")
+    assert not problems, "\n".join(problems)
