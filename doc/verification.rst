@@ -63,9 +63,11 @@ the unit against a calculation written from its document.
        at full rate, pulse bank swaps with bus traffic (refusals by a
        generator, a token and the active bank) with and without stalls, a
        peak cluster with and without stalls that leaves four peaks without
-       a generator, and stage 2, with the stage output, the generator
-       allocation and every bus answer bit for bit against the stage's
-       reference arithmetic
+       a generator, stage 2, and the excess at both ends of its range
+       (peaks of a zero threshold, one at the largest normalized power, and
+       peaks just above a threshold) with and without stalls, with the
+       stage output, the generator allocation and every bus answer bit for
+       bit against the stage's reference arithmetic
    * - interpolator, polar clip, output stage, overpower detector and
        power meter
      - ``dv/tests/test_unit_out.py``: the halfband include file current
@@ -95,8 +97,11 @@ the unit against a calculation written from its document.
    * - alignment
      - ``dv/tests/test_unit_align.py``: lags -32 and 31, fractions across a
        sample, gains, phases and noise against the injected delay and gain,
-       aborts in every phase, failure cases, and every result bit for bit
-       against ``dv/model/hdfe_model_align.py``
+       aborts in every phase, failure cases (among them a first gain sum of
+       exactly zero), delays beyond both ends of the correlation range that
+       clamp both delay steps and the delay, a constant capture whose step
+       sums are zero, and every result bit for bit against
+       ``dv/model/hdfe_model_align.py``
    * - alignment window
      - ``dv/tests/test_unit_align_window.py``: taps after a load and after
        advances of one and two samples across word edges, and neither a
@@ -104,8 +109,9 @@ the unit against a calculation written from its document.
    * - accumulator and matrix memory
      - ``dv/tests/test_unit_accum.py``: random, OFDM through the PA model,
        weak, hot and tiny captures (block exponents from -4 up), a clamped
-       peak, stream gaps, abort and reset in mid-pass, every matrix word
-       bit for bit against an independent implementation of
+       peak, ``z_peak`` with exponent field 0 or 255 and beyond both ends of
+       the block-exponent clamp, stream gaps, abort and reset in mid-pass,
+       every matrix word bit for bit against an independent implementation of
        ``doc/accumulator.rst`` and against float64 within its bound, the
        cycle formula, the entry order over the whole triangle, the same
        1,024 words from the engine-test model, and the checker's stop on a
@@ -115,11 +121,18 @@ the unit against a calculation written from its document.
        ill-conditioned problems against ``numpy.linalg.lstsq``, the pivot
        threshold on both sides, a collinear matrix, a constant-envelope
        tone, all-zero and zero-basis matrices, too few terms, non-finite
-       values, aborts in every phase, the reciprocal square root bit for
+       values, NaN, infinite, negative, subnormal and tiny entries and
+       settings against the refusal reasons and the FP32 model (a solve
+       pivot below 2^-125 after the check passed, overflow in a trailing
+       update and in the back substitution, an ``ADAPT_PIVOT`` whose eighth
+       is flushed, infinite or NaN), ``ADAPT_MIN_N`` at every leading-one
+       position, aborts in every phase, the reciprocal square root bit for
        bit, untouched memory after every refusal, every capture of the loop
        model accepted bit for bit at the reset values, the tone, copied
        function, empty capture and too few terms still refused at those
-       values, and the stored captures equal to what the loop model gives
+       values, and the stored captures equal to what the loop model gives.
+       A NaN ``ADAPT_MIN_E`` is an expected failure: the solver refuses
+       with reason 2, although both FP32 comparisons with it are false
    * - LUT builder
      - ``dv/tests/test_unit_builder.py``: random coefficient sets bit for
        bit against a NumPy FP32 evaluation, identity, saturation and
@@ -764,11 +777,20 @@ The five corner cases of the requirements are
      - 24
 
 These figures come from one ``.ci/run`` on a clean clone: every unit and
-top-level test of both builds, 827 runs of 16 benches. The points that no
-test reaches are the delay and step clamps of the alignment, the solver's
-handling of a non-finite or tiny input, the block-exponent limits of the
-accumulator, a zero reciprocal in the CFR excess and one fill state of the
-ingress.
+top-level test of both builds, 827 runs of 16 benches. The points that
+run left unhit were the delay and step clamps of the alignment, the
+solver's handling of a non-finite or tiny input, the block-exponent limits
+of the accumulator, a zero reciprocal in the CFR excess and one fill state
+of the ingress. Directed unit tests of these ranges were added since, and
+the figures have not been measured again with them. In the unit benches of
+the alignment, solver, accumulator, CFR stage, FP32 units and actuator,
+three lines and three branches stay unhit: two lines and a branch of
+``hdfe_align_solve.v``, a case item of ``hdfe_solver_prep.v``, a branch of
+``hdfe_ne_accum.v`` and a branch of ``hdfe_tx_ingress.v``. Three ranges of
+``doc/alignment.rst`` cannot be reached with its own arithmetic (the clamp
+of the first fractional lag, an inverse-gain shift above 32 and a zero W
+at a gain solve after a correlation peak), and the other points were not
+traced to a range of the specification.
 
 Mutants
 -------

@@ -251,7 +251,7 @@ cells):
 | An accumulation takes 212,834 cycles in the large build against about 210,000 in the requirements. | 13 passes of 16,256 samples need 211,328 cycles before fill and hand-over. |
 | `test_eng_accum.py::test_accum_exponent` fails in the large build and is marked as an expected failure. | On the first capture the FP32 Gram matrix solves 1.45 dB worse than float64 on the same stream, against the 1.0 dB the test allows. The refined alignment lowers the float64 residual, so the same rounding of the matrix shows as a larger rise. The small build shows 0.63 dB. |
 | `ADAPT_MARGIN` resets to 4.0, a wide margin for rollback. | In the four-antenna run a good update raised the error power by a factor of 1.54, so 1.25 rolls back good work and 2.0 leaves 1.1 dB of headroom. |
-| Lines and branches not hit: the alignment's delay and step clamps, the solver's handling of non-finite or tiny inputs, the accumulator's block-exponent limits, a zero reciprocal in the CFR excess and one ingress fill state. | No test drives these ranges. They are not excluded, so they count against the coverage figure. |
+| Three lines and three branches stay unhit in the unit benches of the alignment, solver, accumulator and ingress: two lines and a branch of `hdfe_align_solve.v`, a case item of `hdfe_solver_prep.v`, a branch of `hdfe_ne_accum.v` and an ingress fill state. The coverage figure above was measured before the directed unit tests of the alignment's delay and step clamps, the solver's non-finite, subnormal and tiny inputs, the block-exponent limits and the CFR excess limits were added, and has not been measured again. | Three ranges of `doc/alignment.rst` cannot be reached with its own arithmetic: the clamp of the first fractional lag (its quotient never exceeds 32,768 in magnitude), an inverse-gain shift above 32 (at most 29 with 16-bit samples) and a zero W at a gain solve after a nonzero correlation peak. The other points were not traced to a range of the specification. None is excluded, so they count against the coverage figure. |
 | Halt reason 5 (rollback to a bank that is no longer a valid target) cannot be reached from the ports. | Only engine flips change the bank while the engine owns it, and disabling adaptation returns the iteration to idle. `test_loop_halts.py::test_bank_changed_while_disabled` checks the specified outcome instead, and its line is excluded from coverage with this reason. |
 | Matrix window reads sustain one beat every two cycles. | The matrix memory's read port is shared with the engine. |
 | The write mask of the 1R1W macro is tied high. | The PDK does not state its polarity or the read-during-write behaviour. |
