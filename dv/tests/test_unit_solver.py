@@ -611,8 +611,12 @@ def set_word(bits, address, real=None, imag=None):
     bits[address] = word
 
 
+def gram_address(i, j):
+    return j * (j + 1) // 2 + i
+
+
 def diagonal_address(index):
-    return index * (index + 1) // 2 + index
+    return gram_address(index, index)
 
 
 def edge_case(name, num_coef):
@@ -668,7 +672,7 @@ def edge_case(name, num_coef):
     elif name == "update_overflow":
         # R[0][1] = G[0][1] / sqrt(G[0][0]) is near 1e35, so its square overflows in the update of pivot 1
         set_word(bits, diagonal_address(0), real=f32_bits(1e-30))
-        set_word(bits, 1 * 2 // 2 + 0, real=f32_bits(1e20))
+        set_word(bits, gram_address(0, 1), real=f32_bits(1e20))
         wanted = REFUSE_NONFINITE
     elif name == "solution_overflow":
         # the forward solution y = 1e35 is finite, and w = r y = 1e45 overflows in the back substitution
@@ -703,14 +707,14 @@ def edge_case(name, num_coef):
         wanted = REFUSE_SINGULAR
     elif name == "subnormal_entries":
         # subnormal off-diagonal and cross entries are taken as zero and the solve is accepted
-        set_word(bits, diagonal_address(5) - 2, real=0x00000001, imag=0x80700000)
+        set_word(bits, gram_address(3, 5), real=0x00000001, imag=0x80700000)
         set_word(bits, gram_n + 7, real=0x80000003, imag=0x007FFFFF)
         wanted = 0
     elif name == "tiny_accepted":
-        # every pivot just above 2^-125 with the check load off is still usable
+        # pivots of 2^-124 pass both factorizations, with the check load and the thresholds flushed to zero
         for i in range(num_coef):
             set_word(bits, diagonal_address(i), real=f32_bits(2.0**-124))
-        settings = {"delta": 0.0, "pivot": 0.0, "min_energy": 0.0}
+        settings = {"delta": 0.0, "pivot": 2.0**-124, "min_energy": 0.0}
         wanted = 0
     else:
         raise ValueError(name)
