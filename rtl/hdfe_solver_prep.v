@@ -67,16 +67,20 @@ module hdfe_solver_prep #(
     end
   endfunction
 
-  // FP32 order, for values that are not NaN
+  // FP32 order, false where either value is NaN
   function fp_less;
     input [FP_W-1:0] x;
     input [FP_W-1:0] y;
     reg [FP_W-1:0] x_key;
     reg [FP_W-1:0] y_key;
+    reg            x_nan;
+    reg            y_nan;
     begin
       x_key   = x[FP_W-1] ? -{1'b0, x[FP_W-2:0]} : {1'b0, x[FP_W-2:0]};
       y_key   = y[FP_W-1] ? -{1'b0, y[FP_W-2:0]} : {1'b0, y[FP_W-2:0]};
-      fp_less = $signed(x_key) < $signed(y_key);
+      x_nan   = (&x[FP_W-2:FP_W-9]) && (|x[FP_W-10:0]);
+      y_nan   = (&y[FP_W-2:FP_W-9]) && (|y[FP_W-10:0]);
+      fp_less = !x_nan && !y_nan && ($signed(x_key) < $signed(y_key));
     end
   endfunction
 

@@ -728,15 +728,7 @@ EDGE_CASES = ["energy_nan", "terms_inf", "energy_inf", "diagonal_inf", "diagonal
               "energy_negative", "diagonal_negative", "subnormal_entries", "tiny_accepted"]
 
 
-# cases where the design disagrees with doc/solver.rst
-EDGE_XFAIL = {
-    "min_energy_nan": "with ADAPT_MIN_E a NaN the solver refuses with reason 2, although the FP32 comparisons "
-                      "E < ADAPT_MIN_E and trace < ADAPT_MIN_E are false",
-}
-
-
-@pytest.mark.parametrize("name", [pytest.param(name, marks=pytest.mark.xfail(strict=True, reason=EDGE_XFAIL[name]))
-                                  if name in EDGE_XFAIL else name for name in EDGE_CASES])
+@pytest.mark.parametrize("name", EDGE_CASES)
 def test_solver_edge_inputs(simulator, name):
     """Refusal reason of doc/solver.rst for non-finite, subnormal and tiny inputs, and the FP32 model's result."""
     num_coef, binary = simulator
