@@ -182,7 +182,8 @@ A write with ``pstrb`` zero changes nothing and starts nothing (no
 commit request, cancel, W1C clear or single-shot capture). It completes
 without error at every listed address, also where the register is
 read-only or a write with bytes selected would be refused, and answers
-``pslverr`` at an address that is not listed. ``pprot`` is ignored.
+``pslverr`` at an address that is not listed or lies in an antenna block
+beyond ``NUM_ANT``. ``pprot`` is ignored.
 
 Every access takes exactly one wait state. In the first cycle of the
 access phase ``pready`` is low and the access acts: a write takes effect,
@@ -787,6 +788,14 @@ answer a write with ``pslverr``, and fields not listed read zero.
      - 0
      - aborted processing runs
 
+A run takes ``ENG_CTRL``, ``ADAPT_MARGIN``, ``ADAPT_CEIL`` and
+``ADAPT_LIMITS`` bits 7:0 in the cycle it starts, the cycle before
+``ENG_STATUS`` bit 0 rises, and keeps them to its end, including the halt
+decided when its rollback lands. A write during the run acts from the
+next run. The solver takes its settings when the solve starts and the
+builder ``ADAPT_MU`` and ``ADAPT_LIMITS`` bits 31:16 when the build starts
+(``doc/solver.rst``, ``doc/adaptation.rst``).
+
 ``ENG_STATUS`` bit 1 is cleared when an accumulation starts and set when
 it completes, so an aborted accumulation leaves it clear. The alignment
 registers take their values when an alignment ends, also when it fails,
@@ -1075,8 +1084,51 @@ strobe gives SLVERR, and otherwise the memory answers. A write beat with
 every strobe low reaches the memory, writes nothing and takes the
 memory's answer. The beat count of a write burst comes from ``awlen``,
 and ``wlast`` is not checked. The low four address bits are ignored, and
-read data of a beat that answers with an error is undefined. The window
-sustains one beat a clock on each channel.
+read data of a beat that answers with an error is undefined.
+
+Each channel passes at most one beat a cycle, and beats of the two
+channels to different memories pass in the same cycle. The capture
+buffer, the pulse banks of one antenna, the LUT banks of one antenna, and
+the matrix and coefficient memory are one memory each, and each memory
+takes beats at its own pace.
+
+.. list-table:: Pace of each memory
+   :header-rows: 1
+
+   * - memory
+     - read beats
+     - write beats
+   * - capture buffer
+     - one a cycle
+     - one every third cycle, a refused one every cycle
+   * - pulse banks of one antenna
+     - one every third cycle
+     - one every third cycle
+   * - LUT banks of one antenna
+     - one every second cycle
+     - one every eighth cycle, one refused at its first check every second
+       cycle and one refused at its second check every third cycle
+   * - matrix and coefficients
+     - one every second cycle, a refused one every cycle
+     - one a cycle (every write is refused)
+
+When a read beat and a write beat wait for the same memory in one cycle,
+the memory takes one of them and the other waits. The channels take
+turns: at the first such meeting after ``rst_n`` the read goes first, and
+at every later one the channel that waited at the meeting before. A beat
+that is already waiting for a busy memory is taken before a beat of the
+other channel that arrives later. A read burst and a write burst on one
+memory therefore alternate beat by beat, one read and one write every
+four cycles on the capture buffer, every six on the pulse banks, every
+ten on the LUT banks and every three on the matrix memory.
+
+A memory answers a beat from its state in the cycle in which it takes the
+beat. With the read channel idle and ``rready`` held high, beat i of a
+read burst whose address is taken in cycle H reaches the capture buffer
+in cycle H + 3 + i, and its R beat is presented in cycle H + 8 + i. On the
+matrix memory beat i arrives in cycle H + 3 + 2i, as long as no earlier
+beat of the burst was refused, and its R beat is presented five cycles
+later.
 
 Ownership decides the remaining responses:
 
@@ -1284,6 +1336,17 @@ Where requests meet
        where the detector fires
      - the commit lands whole (epoch, active group, bank), and the
        shutdown ramp runs unchanged to zero, whatever the commit carries
+   * - overpower fire in the first cycle of a path soft reset (the second
+       cycle after the APB write that sets the ``SOFT_RESET`` bit, the
+       first with the antenna's ``tready`` and ``tvalid`` low)
+     - the fire counts: the fault is set, and ``IRQ_STATUS`` bit 16 + a
+       if the fault was clear. The reset clears the ramp, and the output
+       leaves the reset in the shut state, so it stays zero until software
+       clears the fault and an unmute commit lands. A check that would
+       finish in a later cycle of the reset is dropped. With the path
+       advancing every cycle and ``m_axis_dac_tready`` high, the check of a
+       DAC beat finishes four cycles after the beat is presented, so the
+       last beat checked is the one presented four cycles before the reset
    * - snapshot and a write of one to ``METER_STATUS`` bit 0 in one cycle
      - the snapshot is taken and the ready bit stays set
    * - window end while the snapshot ready bit is set
@@ -1298,3 +1361,29 @@ Where requests meet
        and the run uses the new table
    * - ``ENG_CTRL`` written in the cycle processing starts
      - the run keeps the mode from before the write
+   * - ``ADAPT_MARGIN``, ``ADAPT_CEIL`` or ``ADAPT_LIMITS`` bits 7:0
+       written during a run or in the cycle it starts
+     - the run keeps the values of its start cycle to its end, also for
+       the halt decided when its rollback lands, and the write acts from
+       the next run on
+   * - bus read of the capture buffer meeting the start of a capture or of
+       processing
+     - each beat is answered whole from the cycle in which it reaches the
+       buffer (see `Memory window`_). It is refused (SLVERR) in the start
+       cycle c of a capture (the cycle whose time count ``CAP_TIME``
+       records) and in every cycle in which ``OBS_STATUS`` bit 0 or
+       ``ENG_STATUS`` bit 0 is set. A beat that arrives before cycle c
+       answers OKAY with data from before the capture, so a burst that
+       meets a start answers OKAY on its first beats and SLVERR on the rest.
+       Processing of a finished capture starts in the last cycle of the
+       capture, so the refusal does not pause between the two
+   * - bus read of the matrix or coefficients in the cycle a run starts or
+       later
+     - a beat that reaches the memory up to and including the start cycle
+       (the cycle before ``ENG_STATUS`` bit 0 rises) answers OKAY with both
+       entries from before the run, which writes nothing before its
+       accumulation. From the next cycle until ``ENG_STATUS`` bit 0 falls
+       every beat is refused (SLVERR)
+   * - read beat and write beat waiting for the same memory in one cycle
+     - the memory takes one of them, and the channels take turns at its
+       pace (see `Memory window`_)

@@ -65,6 +65,7 @@ module hdfe_adapt_ctrl #(
   localparam PHASE_W = `HDFE_PHASE_W;
   localparam FP_W = `HDFE_FP_W;
   localparam STAT_W = `HDFE_ADAPT_STAT_REGS * 32;
+  localparam COUNT_W = `HDFE_LIM_COUNT_W;
 
   // per-antenna iteration state
   wire [NUM_ANT-1:0] owned = eng_owner & adapt_en;
@@ -130,6 +131,10 @@ module hdfe_adapt_ctrl #(
   reg  [       31:0] cap_epoch_reg;
   reg                cap_bank_reg;
   reg  [   FP_W-1:0] err_reg;
+  reg  [   FP_W-1:0] margin_reg;
+  reg  [   FP_W-1:0] ceiling_reg;
+  reg  [COUNT_W-1:0] rollback_limit_reg;
+  reg  [COUNT_W-1:0] refuse_limit_reg;
 
   wire               start = capture_done & ~proc_reg & sel_path_live & (matrix_only | sel_ready);
 
@@ -157,7 +162,7 @@ module hdfe_adapt_ctrl #(
   // Non-negative FP32 values order as unsigned integers and a NaN orders high.
   // A negative margin or ceiling orders above every error, so it never trips.
   wire               rise = {1'b0, err_reg[FP_W-2:0]} > product;
-  wire               over = {1'b0, err_reg[FP_W-2:0]} > ceiling;
+  wire               over = {1'b0, err_reg[FP_W-2:0]} > ceiling_reg;
   wire               rollback_now = live & eval_end & (rise | over);
 
   hdfe_fp_mul u_margin (
@@ -165,7 +170,7 @@ module hdfe_adapt_ctrl #(
       .rst_n    (rst_n),
       .in_valid (eval_start_reg),
       .a        (run_ref_err),
-      .b        (margin),
+      .b        (margin_reg),
       .out_valid(product_valid),
       .product  (product)
   );
@@ -242,9 +247,13 @@ module hdfe_adapt_ctrl #(
 
   always @(posedge clk) begin
     if (start) begin
-      cycles_reg    <= 32'd1;
-      cap_epoch_reg <= capture_epoch;
-      cap_bank_reg  <= capture_bank;
+      cycles_reg         <= 32'd1;
+      cap_epoch_reg      <= capture_epoch;
+      cap_bank_reg       <= capture_bank;
+      margin_reg         <= margin;
+      ceiling_reg        <= ceiling;
+      rollback_limit_reg <= limits[`HDFE_LIM_ROLLBK_LSB+:COUNT_W];
+      refuse_limit_reg   <= limits[`HDFE_LIM_REFUSE_LSB+:COUNT_W];
     end else if (proc_reg && cycles_reg != 32'hffff_ffff) begin
       cycles_reg <= cycles_reg + 1'b1;
     end
@@ -301,8 +310,8 @@ module hdfe_adapt_ctrl #(
           .epoch            (epoch[slot*32+:32]),
           .act_bank         (act_bank[slot]),
           .work_bank        (work_bank[slot]),
-          .rollback_limit   (limits[`HDFE_LIM_ROLLBK_LSB+:`HDFE_LIM_COUNT_W]),
-          .refuse_limit     (limits[`HDFE_LIM_REFUSE_LSB+:`HDFE_LIM_COUNT_W]),
+          .rollback_limit   (rollback_limit_reg),
+          .refuse_limit     (refuse_limit_reg),
           .take_eval        (mine & take_eval),
           .take_rollback    (mine & rollback_now),
           .take_over_ceiling(over),

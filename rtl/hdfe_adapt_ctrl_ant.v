@@ -55,6 +55,7 @@ module hdfe_adapt_ctrl_ant (
   reg [FP_W-1:0] ref_err_reg;
   reg new_bank_reg;
   reg halt_after_reg;
+  reg halt_count_reg;
   reg owned_reg;
   reg req_reg;
   reg [31:0] req_epoch_reg;
@@ -70,7 +71,7 @@ module hdfe_adapt_ctrl_ant (
   wire in_retry = state_reg == `HDFE_ITER_RETRY;
   wire [COUNT_W-1:0] rollbacks_next = rollbacks_reg + {{(COUNT_W - 1) {1'b0}}, ~&rollbacks_reg};
   wire [COUNT_W-1:0] refusals_next = refusals_reg + {{(COUNT_W - 1) {1'b0}}, ~&refusals_reg};
-  wire rollback_full = (rollback_limit != 0) & (rollbacks_reg >= rollback_limit);
+  wire rollback_full = (rollback_limit != 0) & (rollbacks_next >= rollback_limit);
   wire refuse_full = (refuse_limit != 0) & (refusals_next >= refuse_limit);
 
   // The bank the last flip made live is the only bank a rollback may leave,
@@ -81,7 +82,7 @@ module hdfe_adapt_ctrl_ant (
 
   wire undo_landed = active & in_undo & eng_flip_done;
   wire halt_now = active & ((take_refused & refuse_full) | (take_build & build_saturated) | retry_lost |
-      (undo_landed & (halt_after_reg | rollback_full)));
+      (undo_landed & (halt_after_reg | halt_count_reg)));
   reg [REASON_W-1:0] halt_reason;
 
   always @* begin
@@ -100,6 +101,7 @@ module hdfe_adapt_ctrl_ant (
       rollbacks_reg   <= {COUNT_W{1'b0}};
       refusals_reg    <= {COUNT_W{1'b0}};
       halt_after_reg  <= 1'b0;
+      halt_count_reg  <= 1'b0;
       owned_reg       <= 1'b0;
       req_reg         <= 1'b0;
       ev_halt_reg     <= 1'b0;
@@ -140,6 +142,7 @@ module hdfe_adapt_ctrl_ant (
       end else if (take_rollback) begin
         state_reg      <= `HDFE_ITER_RETRY;
         halt_after_reg <= take_over_ceiling;
+        halt_count_reg <= rollback_full;
       end else if (take_eval) begin
         state_reg <= `HDFE_ITER_IDLE;
       end else if (retry_now) begin

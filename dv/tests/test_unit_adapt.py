@@ -80,3 +80,9 @@ def test_adapt_claim(iter_sim):
     """Bank claim: a waiting flip holds only its antenna; refusal, engine and path resets end it by the rules."""
     code, log = ub.run(iter_sim, iter_sim.parent, ["+seed=5", "+CLAIM"], 5, log="claim.log")
     ub.expect_pass(code, log, "tb_adapt_iter: PASS")
+
+
+def test_adapt_settings(iter_sim):
+    """ADAPT_MARGIN, ADAPT_CEIL and ADAPT_LIMITS bits 7:0 written during a run act from the next run on."""
+    code, log = ub.run(iter_sim, iter_sim.parent, ["+seed=6", "+SETTINGS"], 6, log="settings.log")
+    ub.expect_pass(code, log, "tb_adapt_iter: PASS")

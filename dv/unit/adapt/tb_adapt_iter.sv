@@ -140,6 +140,8 @@ module tb_adapt_iter;
   // the builder is free from its flip request on
   wire build_busy = build_wait >= 0;
   logic [31:0] limits;
+  logic [31:0] margin = MARGIN;
+  logic [31:0] ceiling = CEILING;
   wire processing;
   wire [1:0] proc_ant;
   wire [3:0] phase;
@@ -161,8 +163,8 @@ module tb_adapt_iter;
       .rst_n           (eng_rst_n),
       .hw_rst_n        (rst_n),
       .matrix_only     (1'b0),
-      .margin          (MARGIN),
-      .ceiling         (CEILING),
+      .margin          (margin),
+      .ceiling         (ceiling),
       .limits          (limits),
       .adapt_en        (adapt_en),
       .eng_owner       (eng_owner),
@@ -860,6 +862,150 @@ module tb_adapt_iter;
     check_antenna(0);
   endtask
 
+  // evaluation and halt settings written during a run act from the next run on
+  function automatic logic [31:0] limit_word(input int rollbacks, input int refusals);
+    return (SAT_LIMIT << 16) | (refusals << 4) | rollbacks;
+  endfunction
+
+  task automatic expect_stat(input int a, input bit halted, input int reason, input string what);
+    logic [31:0] s = stat_word(a, 0);
+    if (s[4] !== halted || (halted && s[11:8] != 4'(reason)))
+      fail($sformatf(
+           "%s: halted %0d reason %0d, expected halted %0d reason %0d",
+           what,
+           s[4],
+           s[11:8],
+           halted,
+           reason
+           ));
+  endtask
+
+  // a run of antenna a, with the settings rewritten in the cycle after its start
+  task automatic run_rewritten(input int a, input real err, input bit refuse,
+                               input logic [31:0] new_margin, input logic [31:0] new_ceiling,
+                               input logic [31:0] new_limits);
+    wait_idle();
+    err_next = to_fp32(err);
+    refuse_next = refuse;
+    sat_next = 0;
+    capture(a);
+    if (!processing) fail($sformatf("antenna %0d: capture not processed", a));
+    margin  = new_margin;
+    ceiling = new_ceiling;
+    limits  = new_limits;
+    wait_idle();
+    wait_cycles(2);
+  endtask
+
+  // a flip that lands and leaves the antenna evaluating against err
+  task automatic flip_landed(input int a, input real err);
+    int lands_before = lands[a];
+    int timeout = 3000;
+    run_rewritten(a, err, 0, margin, ceiling, limits);
+    while (lands[a] == lands_before && timeout > 0) begin
+      @(negedge clk);
+      timeout--;
+    end
+    wait_cycles(FLIGHT + 4);
+    if (state_of(a) != 2) fail($sformatf("antenna %0d: not evaluating after its flip", a));
+  endtask
+
+  task automatic rollback_landed(input int a, input logic target_bank);
+    int timeout = 3000;
+    while (act_bank[a] != target_bank && timeout > 0) begin
+      @(negedge clk);
+      timeout--;
+    end
+    if (timeout == 0) fail($sformatf("antenna %0d: rollback never landed", a));
+    wait_cycles(4);
+  endtask
+
+  task automatic restart(input int a);
+    set_enable(a, 0);
+    wait_cycles(4);
+    set_enable(a, 1);
+    wait_cycles(2);
+    expect_stat(a, 0, 0, "restart");
+  endtask
+
+  localparam logic [31:0] FOUR = 32'h4080_0000;
+  localparam logic [31:0] TWO = 32'h4000_0000;
+
+  task automatic settings_cases();
+    int rollbacks_before;
+    int reqs_before;
+    logic bank;
+
+    fresh();
+    margin  = FOUR;
+    ceiling = CEILING;
+    limits  = limit_word(2, 2);
+
+    // ADAPT_MARGIN lowered during an evaluating run: the rise of 2 is kept
+    flip_landed(0, 1.0);
+    rollbacks_before = ev_rollbacks;
+    reqs_before = flip_reqs[0];
+    run_rewritten(0, 2.0, 0, MARGIN, ceiling, limits);
+    if (ev_rollbacks != rollbacks_before) fail("margin written during the run was applied");
+    if (flip_reqs[0] != reqs_before + 1) fail("margin case: the kept run requested no flip");
+    if (stat_word(0, 2) !== to_fp32(2.0)) fail("margin case: ADAPT_ERR");
+
+    // the next run uses the written margin, 3 against 2 x 1.25
+    wait_cycles(FLIGHT + 40);
+    if (state_of(0) != 2) fail("margin case: not evaluating after the second flip");
+    bank = ~act_bank[0];
+    run_rewritten(0, 3.0, 0, FOUR, ceiling, limits);
+    if (ev_rollbacks != rollbacks_before + 1) fail("margin case: the next run did not roll back");
+    rollback_landed(0, bank);
+    expect_stat(0, 0, 0, "margin case");
+
+    // ADAPT_CEIL raised during the run: the ceiling of 2 still rolls back and halts
+    restart(0);
+    ceiling = TWO;
+    flip_landed(0, 1.0);
+    bank = ~act_bank[0];
+    rollbacks_before = ev_rollbacks;
+    run_rewritten(0, 3.0, 0, margin, CEILING, limits);
+    if (ev_rollbacks != rollbacks_before + 1) fail("ceiling written during the run was applied");
+    rollback_landed(0, bank);
+    expect_stat(0, 1, `HDFE_HALT_CEILING, "ceiling case");
+
+    // ADAPT_LIMITS bits 3:0 raised during the run: the limit of 1 halts at the landing
+    restart(0);
+    limits = limit_word(1, 2);
+    flip_landed(0, 1.0);
+    bank = ~act_bank[0];
+    run_rewritten(0, 5.0, 0, margin, ceiling, limit_word(3, 2));
+    rollback_landed(0, bank);
+    expect_stat(0, 1, `HDFE_HALT_ROLLBACKS, "rollback limit raised");
+
+    // lowered after the run, before its rollback lands: the limit of 3 holds
+    restart(0);
+    flip_landed(0, 1.0);
+    bank = ~act_bank[0];
+    hold[0] = 1;
+    run_rewritten(0, 5.0, 0, margin, ceiling, limit_word(3, 2));
+    wait_cycles(20);
+    limits = limit_word(1, 2);
+    wait_cycles(20);
+    hold[0] = 0;
+    rollback_landed(0, bank);
+    expect_stat(0, 0, 0, "rollback limit lowered before the landing");
+
+    // ADAPT_LIMITS bits 7:4 raised during a refused run: the limit of 1 halts
+    restart(0);
+    limits = limit_word(2, 1);
+    run_rewritten(0, 1.0, 1, margin, ceiling, limit_word(2, 4));
+    expect_stat(0, 1, `HDFE_HALT_REFUSALS, "refusal limit raised");
+
+    // lowered during the run: the limit of 4 holds
+    restart(0);
+    limits = limit_word(2, 4);
+    run_rewritten(0, 1.0, 1, margin, ceiling, limit_word(2, 1));
+    expect_stat(0, 0, 0, "refusal limit lowered");
+    if (stat_word(0, 3) != 2) fail("refusal case: ADAPT_REFUSE");
+  endtask
+
   int steps = 200;
   int aborts = 0;
   bit debug = 0;
@@ -879,6 +1025,13 @@ module tb_adapt_iter;
     rst_n = 1;
     wait_cycles(4);
     for (int a = 0; a < NUM_ANT; a++) set_enable(a, 1);
+
+    if ($test$plusargs("SETTINGS")) begin
+      settings_cases();
+      if (errors == 0) $display("tb_adapt_iter: PASS");
+      else $display("tb_adapt_iter: FAIL %0d errors", errors);
+      $finish;
+    end
 
     if ($test$plusargs("CLAIM")) begin
       claim_cases();

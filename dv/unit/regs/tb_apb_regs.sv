@@ -994,13 +994,13 @@ module tb_apb_regs #(
 
     case (r.access)
       A_NONE, A_RO: begin
-        x_err = t.strb == 0 ? 2 : 1;
+        x_err = (t.strb == 0 && r.access == A_RO) ? 0 : 1;
         if (r.beyond && eng_index(t.addr) >= 0) x_sel_max = 1;
       end
       A_ENG: begin
         x_sel_min = t.strb != 0 ? 1 : 0;
         x_sel_max = 1;
-        if (!eng_mapped_at(t.addr)) x_err = t.strb == 0 ? 2 : 1;
+        if (!eng_mapped_at(t.addr)) x_err = 1;
         else if (t.strb == 0) x_err = 0;
         else x_err = eng_wr_error_at(t.addr) ? 1 : 0;
         if (x_err == 1 && eng_mapped_at(t.addr)) n_eng_wr_error++;
@@ -1026,7 +1026,6 @@ module tb_apb_regs #(
         bit busy_rule;
         busy_rule = r.id == R_SHADOW || r.id == R_TAG_LO || r.id == R_TAG_HI;
         if (busy_rule && t.strb != 0) x_err = majority(t.busy_count, ac);
-        if (busy_rule && t.strb == 0 && t.busy_count != 0) x_err = 2;
         if (x_err == 2) x_rw_deferred = 1;
         else if (x_err == 0) rw_effect(t, r, bm);
         else n_busy_refused++;
@@ -1686,6 +1685,13 @@ module tb_apb_regs #(
     wr(ant_addr(0, `HDFE_ANT_METER_STATUS), 32'h3, 0, 4'h0);
     wr(`HDFE_REG_OBS_CTRL, 32'h7, 0, 4'h0);
     rd(`HDFE_REG_OBS_CTRL, 0);
+    wr(`HDFE_REG_ID, 32'hffff_ffff, 0, 4'h0);
+    wr(ant_addr(0, `HDFE_ANT_ACTIVE), 32'hffff_ffff, 0, 4'h0);
+    rd(ant_addr(0, `HDFE_ANT_ACTIVE), group_default(0));
+    wr(ant_addr(0, `HDFE_ANT_EPOCH), 32'hffff_ffff, 0, 4'h0);
+    wr(16'h0014, 32'hffff_ffff, 1, 4'h0);
+    wr(ant_addr(0, `HDFE_ANT_ACTIVE - 4), 32'hffff_ffff, 1, 4'h0);
+    if (NUM_ANT < 4) wr(ant_addr(NUM_ANT, 0), 32'hffff_ffff, 1, 4'h0);
     wr(`HDFE_REG_IRQ_ENABLE, 32'hffff_ffff, 0, 4'h2);
     rd(`HDFE_REG_IRQ_ENABLE, irq_valid_mask() & 32'h0000_ff00);
     wr(`HDFE_REG_IRQ_ENABLE, 0);

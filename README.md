@@ -261,7 +261,5 @@ cells):
 | The bank-claim ends by a refusal, by a disable and by the engine reset, and a claim kept through the engine reset, are reached only by the controller's unit bench (`test_unit_adapt.py::test_adapt_claim`). | The top-level tests of the waiting flip end the claim by its landing and by a path reset. A refusal because the epoch or live bank moved is not told apart from one because a software commit landed on the same sample. |
 | The idle-antenna tests assume the round-robin capture order 0, 1, 2, 3, 1, 2, 3, and run in the large build only. | A solve refused and taken again would shift the order and fail the test at a named step. The small build has one antenna beside the held one, and the test needs three. |
 | A path reset's clearing of the tap idle count cannot be seen at the ports. | The path leaves reset muted, and the tap beats that follow clear the count anyway. `test_unit_obs.py::test_obs_tap_idle` checks it in the unit bench. |
-| Four meetings of requests have no stated outcome in `doc/interface.rst`. | An AXI read of the capture buffer, matrix or coefficients meeting the start of a capture or of processing (the rule is given at the internal port, not at the AXI beat); `ADAPT_MARGIN`, `ADAPT_CEIL` and `ADAPT_LIMITS` bits 7:0 written during a run; an overpower fire in the first cycle of a path soft reset; the throughput of read and write channels on one window target in the same cycle. |
-| The register unit bench accepts either answer for a write with `pstrb` zero to a read-only or refused register. | `doc/interface.rst` now gives the answer (the write completes without error and acts nowhere), and the bench has not been tightened. |
 | The observation schedule grew by 781 cells (45 flip-flops) with the idle-tap counts, and its worst setup slack fell from 100.7 to 62.3 ps on a path the change did not touch. | The four 11-bit counters should need fewer cells. The cause was not found. |
 | Only 16 mutant rows were drawn for the engine and protection units. | Their 8,700 lines would warrant about 32 at the density of the first table. The draw was held at 16 to keep the mutant run inside the CI time. |
