@@ -1122,13 +1122,14 @@ memory therefore alternate beat by beat, one read and one write every
 four cycles on the capture buffer, every six on the pulse banks, every
 ten on the LUT banks and every three on the matrix memory.
 
-A memory answers a beat from its state in the cycle in which it takes the
-beat. With the read channel idle and ``rready`` held high, beat i of a
-read burst whose address is taken in cycle H reaches the capture buffer
-in cycle H + 3 + i, and its R beat is presented in cycle H + 8 + i. On the
-matrix memory beat i arrives in cycle H + 3 + 2i, as long as no earlier
-beat of the burst was refused, and its R beat is presented five cycles
-later.
+A read beat is answered, response and data, from the state of its memory
+in the cycle in which the memory takes it. When the read channel is idle,
+``rready`` is held high and no write beat waits for the same memory, the
+capture buffer takes beat i of a read burst whose address is taken in
+cycle H in cycle H + 3 + i, and the R channel presents it in cycle
+H + 8 + i. The matrix memory takes beat i in cycle H + 3 + 2i, as long as
+no earlier beat of the burst was refused, and the beat is presented five
+cycles later.
 
 Ownership decides the remaining responses:
 
@@ -1150,8 +1151,8 @@ Ownership decides the remaining responses:
        selects the bank, no generator reads it and no token of the antenna
        is in flight
    * - capture buffer
-     - only while no capture is writing and no processing runs
-     - only while no capture or processing runs
+     - only while no capture starts or runs and no processing runs
+     - only while no capture starts or runs and no processing runs
    * - matrix and coefficients
      - only while no processing runs, one beat every second cycle
      - never
@@ -1338,8 +1339,9 @@ Where requests meet
        shutdown ramp runs unchanged to zero, whatever the commit carries
    * - overpower fire in the first cycle of a path soft reset (the second
        cycle after the APB write that sets the ``SOFT_RESET`` bit, the
-       first with the antenna's ``tready`` and ``tvalid`` low)
-     - the fire counts: the fault is set, and ``IRQ_STATUS`` bit 16 + a
+       first in which the reset holds the antenna's ``tready`` and
+       ``tvalid`` low)
+     - the fire counts: it sets the fault, and ``IRQ_STATUS`` bit 16 + a
        if the fault was clear. The reset clears the ramp, and the output
        leaves the reset in the shut state, so it stays zero until software
        clears the fault and an unmute commit lands. A check that would
@@ -1368,22 +1370,22 @@ Where requests meet
        the next run on
    * - bus read of the capture buffer meeting the start of a capture or of
        processing
-     - each beat is answered whole from the cycle in which it reaches the
-       buffer (see `Memory window`_). It is refused (SLVERR) in the start
-       cycle c of a capture (the cycle whose time count ``CAP_TIME``
-       records) and in every cycle in which ``OBS_STATUS`` bit 0 or
-       ``ENG_STATUS`` bit 0 is set. A beat that arrives before cycle c
-       answers OKAY with data from before the capture, so a burst that
-       meets a start answers OKAY on its first beats and SLVERR on the rest.
-       Processing of a finished capture starts in the last cycle of the
-       capture, so the refusal does not pause between the two
+     - each beat is answered whole from the cycle in which the buffer
+       takes it (see `Memory window`_). The beat is refused (SLVERR) if
+       that cycle is the start cycle c of a capture (the cycle whose time
+       count ``CAP_TIME`` records) or a cycle in which ``OBS_STATUS`` bit 0
+       or ``ENG_STATUS`` bit 0 is set. A beat taken before cycle c answers
+       OKAY with data from before the capture, so a burst that meets a
+       start answers OKAY on its first beats and SLVERR on the rest. A run
+       that processes the capture starts in the capture's last cycle, so
+       the refusal does not pause between the two
    * - bus read of the matrix or coefficients in the cycle a run starts or
        later
-     - a beat that reaches the memory up to and including the start cycle
+     - a beat that the memory takes up to and including the start cycle
        (the cycle before ``ENG_STATUS`` bit 0 rises) answers OKAY with both
        entries from before the run, which writes nothing before its
-       accumulation. From the next cycle until ``ENG_STATUS`` bit 0 falls
-       every beat is refused (SLVERR)
+       accumulation. Every beat taken while ``ENG_STATUS`` bit 0 is set is
+       refused (SLVERR)
    * - read beat and write beat waiting for the same memory in one cycle
      - the memory takes one of them, and the channels take turns at its
        pace (see `Memory window`_)
