@@ -1114,7 +1114,7 @@ takes beats at its own pace.
 
 When a read beat and a write beat wait for the same memory in one cycle,
 the memory takes one of them and the other waits. The channels take
-turns: at the first such meeting after ``rst_n`` the read goes first, and
+turns. At the first such meeting after ``rst_n`` the read goes first, and
 at every later one the channel that waited at the meeting before. A beat
 that is already waiting for a busy memory is taken before a beat of the
 other channel that arrives later. A read burst and a write burst on one
@@ -1341,7 +1341,7 @@ Where requests meet
        cycle after the APB write that sets the ``SOFT_RESET`` bit, the
        first in which the reset holds the antenna's ``tready`` and
        ``tvalid`` low)
-     - the fire counts: it sets the fault, and ``IRQ_STATUS`` bit 16 + a
+     - the fire counts. It sets the fault, and ``IRQ_STATUS`` bit 16 + a
        if the fault was clear. The reset clears the ramp, and the output
        leaves the reset in the shut state, so it stays zero until software
        clears the fault and an unmute commit lands. A check that would
@@ -1365,16 +1365,14 @@ Where requests meet
      - the run keeps the mode from before the write
    * - ``ADAPT_MARGIN``, ``ADAPT_CEIL`` or ``ADAPT_LIMITS`` bits 7:0
        written during a run or in the cycle it starts
-     - the run keeps the values of its start cycle to its end, also for
-       the halt decided when its rollback lands, and the write acts from
-       the next run on
+     - the run keeps the values it took when it started, and the write
+       acts from the next run (see `Adaptation engine registers`_)
    * - bus read of the capture buffer meeting the start of a capture or of
        processing
-     - each beat is answered whole from the cycle in which the buffer
-       takes it (see `Memory window`_). The beat is refused (SLVERR) if
-       that cycle is the start cycle c of a capture (the cycle whose time
-       count ``CAP_TIME`` records) or a cycle in which ``OBS_STATUS`` bit 0
-       or ``ENG_STATUS`` bit 0 is set. A beat taken before cycle c answers
+     - a beat is refused (SLVERR) if the cycle in which the buffer takes
+       it (see `Memory window`_) is the start cycle c of a capture (the
+       cycle whose time count ``CAP_TIME`` records) or a cycle in which
+       ``OBS_STATUS`` bit 0 or ``ENG_STATUS`` bit 0 is set. A beat taken before cycle c answers
        OKAY with data from before the capture, so a burst that meets a
        start answers OKAY on its first beats and SLVERR on the rest. A run
        that processes the capture starts in the capture's last cycle, so
