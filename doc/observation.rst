@@ -326,11 +326,11 @@ word (bits 127:0 for an even index). Indexes 12288 and above are refused.
    * - access
      - refused (``rsp_err``) when, in the cycle it is accepted
    * - read
-     - a capture runs (from cycle c to the cycle before its
-       ``ev_cap_done`` or ``ev_cap_discard``), or ``rst_n`` is low
+     - a capture starts or runs (from cycle c to the cycle before its
+       ``ev_cap_done`` or ``ev_cap_discard``), the engine processes a
+       capture, or ``rst_n`` is low
    * - write
-     - as for a read (processing of a capture is not built and refuses
-       nothing yet)
+     - as for a read
 
 A refused access changes nothing. Every response arrives three cycles
 after its request is accepted, in order. A write is a read-modify-write
