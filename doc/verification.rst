@@ -141,8 +141,10 @@ the unit against a calculation written from its document.
    * - adaptation controller
      - ``dv/tests/test_unit_adapt.py``: the controller with stand-ins for
        the datapath units (start rules, every abort cause, bus refusals,
-       the matrix window, cycle counts), and with real commit engines
-       against an independent model of the iteration rules
+       the matrix window, cycle counts), with real commit engines
+       against an independent model of the iteration rules, and the run
+       settings written during a run and between its end and its rollback
+       landing, which act only from the next run
    * - register file
      - ``dv/tests/test_unit_regs.py``: every word address of the APB space
        read and written with full, random and zero strobes against a table
