@@ -403,8 +403,77 @@ mostly on the block exponent. A capture
 whose peak just exceeds a power of two uses only half of the normalized
 range, and the fourth power then loses four bits, which costs the first
 capture about 30 dB against the other two. Even then the fit of the FP32
-solution equals the float64 fit to 0.01 dB. The coefficients themselves
-move by up to -17.8 dB, because the basis of a memory polynomial is nearly
-collinear (condition numbers of 2e9 at full level) and many coefficient
-vectors give the same fit. The solver's diagonal loading, not the
+solution equals the float64 fit to 0.01 dB on these captures. The
+coefficients themselves move by up to -17.8 dB, because the basis of a
+memory polynomial is nearly collinear (condition numbers of 2e9 at full
+level) and many coefficient vectors give the same fit. The solver's diagonal loading, not the
 accumulator, sets how far such a vector may drift.
+
+Closed-loop captures
+--------------------
+
+The captures of the top-level accumulator test
+(``dv/tests/test_eng_accum.py``) are far harder on the matrix. They are
+taken with the predistorter running, the test's coefficient table has
+powers up to 6, and the float64 fit reaches -57.5 dB of U in the large
+build and -54.6 dB in the small build. On the first capture, whose block
+exponent is 0 with a peak envelope of 0.73 (large) and 0.70 (small) of the
+normalized range, the Gram matrix has a condition number of 2.1e11 and
+2.8e11, or 1.6e9 and 1.3e9 with every column scaled to unit norm. The fit
+solved from the FP32 matrix without loading is then 1.45 dB (large) and
+0.63 dB (small) worse than the float64 fit.
+
+The figures below were measured once with the bit-exact model on the
+stream that the test reads back, solved in float64 without loading. They
+are not printed by ``dv/model/accum_fixed_point.py``. Requantized copies
+of the capture are the same stream with z scaled by 1 + 3e-4 n,
+n = 0 to 15, and rounded again.
+
+.. list-table:: Fit loss against float64 on the first closed-loop capture
+   :header-rows: 1
+
+   * - matrix
+     - large (dB)
+     - small (dB)
+   * - this design, FP32 entries
+     - 1.45
+     - 0.63
+   * - this design, exact sums
+     - 1.32
+     - 0.66
+   * - this design, FP32 entries, 16 requantized copies
+     - 1.12 to 1.50
+     - 0.55 to 0.68
+   * - exact basis, float64 matrix rounded to FP32
+     - 13.5
+     - 0.25
+   * - block exponent per power, FP32 entries, 16 requantized copies
+     - 0.35 to 34.1
+     - 0.05 to 16.1
+   * - block exponent per power, exact sums, 16 requantized copies
+     - 0.32 to 0.35
+     - 0.04
+
+Most of the loss of this design comes from the basis values of powers 4
+and 5, whose RMS rounding error lies 65 to 71 dB below the RMS of their
+columns. With only these columns rounded and every other column exact,
+the loss from exact sums is 1.29 dB (large) and 0.66 dB (small). Block
+exponents chosen per power from the exponent of ``z_peak`` and three
+fraction bits of the logarithm of its mantissa keep the peak of every
+envelope power within about one bit of full scale and remove most of the
+loss, as the last row shows. The rounding error of the basis also acts as
+a small diagonal loading, though, and shields the unloaded solve from the
+FP32 rounding of the entries. Once the basis is finer, that rounding
+dominates and the loss scatters over two orders of magnitude between
+copies of the same capture. One more fraction bit in the basis values
+scatters in the same way (0.33 to 10.2 dB in the large build), and one
+more bit in the sample and the envelope powers gains 0.1 dB at most. A
+loss reliably below 1 dB on such a capture needs both finer basis values
+and matrix entries with a mantissa of at least 28 bits (at most 0.45 dB in
+the large build and 0.08 dB in the small build over 30 rounding
+patterns), which the 64-bit matrix word cannot hold.
+
+With the solver's default load (``ADAPT_DELTA`` of 1e-6, and also 1e-5)
+the fit solved from the FP32 matrix equals the fit solved from the float64
+matrix within 0.005 dB in both builds. The load itself costs 5.5 dB
+(large) and 2.4 dB (small) against the unloaded float64 fit.
