@@ -31,6 +31,11 @@ TOP_WEIGHT = 2
 # each test runs in its own process group, which is killed if the runner stops
 RUNNING = set()
 
+# The copies compile through one compiler cache (see hdfe_sim.py), so a
+# mutant compiles only the C++ files whose text its fault changed. The first
+# mutant of each unit test fills the cache before the others of that test start.
+CACHE = WORK / "ccache"
+
 BUILD_FAILURES = re.compile(
     r"Exiting due to|Can't write file|BuildError|verilator build (\S+ )?failed|\*\*\* \[.*\] Error \d")
 WALL_CLOCK = re.compile(r"TimeoutExpired|timed out after|ERROR: run timed out")
@@ -202,10 +207,10 @@ def classify(output, copy):
     return "no check", first
 
 
-def execute(command, cwd):
+def execute(command, cwd, env=None):
     """Exit code, output and CPU seconds of a command and everything it waited for."""
     process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                               text=True, start_new_session=True)
+                               text=True, start_new_session=True, env=env)
     RUNNING.add(process)
     limit = int(float(os.environ.get("HDFE_MUTANT_MEMORY_GB", MEMORY_GB)) * 2**30)
     try:
@@ -242,7 +247,7 @@ def run_test(copy, entry, top):
     if not top:
         command = ["nice", "-n", "5"] + command
     (copy / "build").mkdir(exist_ok=True)
-    returncode, output, cpu, timed_out = execute(command, copy)
+    returncode, output, cpu, timed_out = execute(command, copy, dict(os.environ, CCACHE_DIR=str(CACHE)))
     if timed_out:
         output += f"\nmutant runner: {entry} stopped at the {TIME_LIMIT} s limit\n"
     with open(copy / "mutant.log", "a") as log:
@@ -277,22 +282,54 @@ def run(row, plan, tree, files):
 
 
 class Slots:
-    """Job slots shared by the mutants, handed out in table order."""
+    """Job slots shared by the mutants, handed out in table order.
+
+    A mutant whose group leader (the first mutant of its unit test) is still
+    running waits, and the next mutant that may start takes its turn.
+    """
 
     def __init__(self, total):
         self.free = total
         self.lock = threading.Condition()
+        self.running = set()
 
-    def take(self, count):
+    def take(self, waiting, group, weight):
+        """Next row of waiting that may start, once its slots are free."""
         with self.lock:
-            while self.free < count:
+            while True:
+                ready = [row for row in waiting if group[row["id"]] not in self.running]
+                if ready and self.free >= weight(ready[0]):
+                    row = ready[0]
+                    waiting.remove(row)
+                    self.free -= weight(row)
+                    return row
                 self.lock.wait()
-            self.free -= count
 
-    def give(self, count):
+    def lead(self, name):
+        with self.lock:
+            self.running.add(name)
+
+    def give(self, count, name=None):
         with self.lock:
             self.free += count
+            self.running.discard(name)
             self.lock.notify_all()
+
+
+def cache_stats(action):
+    """Counts of the compiler cache of the copies after ccache's zero or print action, or None."""
+    if shutil.which("ccache") is None:
+        return None
+    result = subprocess.run(["ccache", action], env=dict(os.environ, CCACHE_DIR=str(CACHE)),
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        return None
+    counts = {}
+    for line in result.stdout.splitlines():
+        name, _, value = line.partition("\t")
+        if value.strip().isdigit():
+            counts[name] = int(value)
+    return counts
 
 
 def stop(signum, frame):
@@ -354,26 +391,40 @@ def main():
         expected_long = row["id"] in waived or row["id"] in known or row["id"] in proven
         return (not top_level(plans[row["id"]]), not expected_long)
 
+    def weight(row):
+        return min(jobs, TOP_WEIGHT) if top_level(plans[row["id"]]) else 1
+
+    # the leader of a group is its first row in this order, and it runs before the rest
+    waiting = sorted(chosen, key=rank)
+    group = {row["id"]: plans[row["id"]][0] for row in chosen}
+    leaders = {}
+    for row in waiting:
+        leaders.setdefault(group[row["id"]], row["id"])
+    waiting.sort(key=lambda row: leaders[group[row["id"]]] != row["id"])
+
     slots = Slots(jobs)
     results = {}
     threads = []
+    cache_stats("--zero-stats")
     stage_start = time.monotonic()
 
-    def work(row, weight):
+    def work(row, leader):
         try:
             results[row["id"]] = run(row, plans[row["id"]], tree, files)
         except Exception as error:  # a runner fault must not pass as a result
             results[row["id"]] = dict(status="runner error", check=str(error), test="", seconds=0.0,
                                       cpu=0.0)
         finally:
-            slots.give(weight)
+            slots.give(weight(row), group[row["id"]] if leader else None)
         result = results[row["id"]]
         print(f"  {row['id']} {result['status']} after {result['seconds']:.0f} s", flush=True)
 
-    for row in sorted(chosen, key=rank):
-        weight = min(jobs, TOP_WEIGHT) if top_level(plans[row["id"]]) else 1
-        slots.take(weight)
-        thread = threading.Thread(target=work, args=(row, weight))
+    while waiting:
+        row = slots.take(waiting, group, weight)
+        leader = leaders[group[row["id"]]] == row["id"]
+        if leader:
+            slots.lead(group[row["id"]])
+        thread = threading.Thread(target=work, args=(row, leader))
         thread.start()
         threads.append(thread)
     for thread in threads:
@@ -406,6 +457,13 @@ def main():
     cpu = sum(result["cpu"] for result in results.values())
     print(f"mutants: {killed} killed, {failures} failed, {stage_seconds:.0f} s with {jobs} jobs, "
           f"{cpu:.0f} CPU seconds")
+    counts = cache_stats("--print-stats")
+    if counts is not None:
+        hits = counts.get("direct_cache_hit", 0) + counts.get("preprocessed_cache_hit", 0)
+        misses = counts.get("cache_miss", 0)
+        print(f"compiler cache: {hits} hits, {misses} misses of {hits + misses} C++ compiles in {CACHE}")
+    else:
+        print("compiler cache: ccache is not installed, every copy compiled without it")
     return 1 if failures else 0
 
 

@@ -11,6 +11,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 import hdfe_sim  # noqa: E402
 
+hdfe_sim.use_compiler_cache()
+
 
 def pytest_addoption(parser):
     parser.addoption(

@@ -79,6 +79,39 @@ class BuildError(RuntimeError):
     pass
 
 
+# compiler cache
+# Where ccache is installed, every Verilator build of the suite, top or
+# unit, compiles its C++ through it. Its key holds the compiler, every flag
+# and the text of the source and of each header it reads, so only a compile
+# of identical input is served from the cache, and a failed compile is not
+# stored. The cache lives in the build folder unless CCACHE_DIR names another.
+CCACHE_DIR = ROOT / "build" / "ccache"
+
+
+def use_compiler_cache():
+    """Routes the C++ compiles of later Verilator builds of this process and its children through ccache."""
+    if shutil.which("ccache") is None or "OBJCACHE" in os.environ:
+        return
+    os.environ["OBJCACHE"] = "ccache"
+    os.environ.setdefault("CCACHE_DIR", str(CCACHE_DIR))
+    # paths under the root are hashed relative to the build folder, so a copy
+    # of the tree elsewhere shares the entries
+    os.environ["CCACHE_BASEDIR"] = str(ROOT)
+
+
+def source_name(path):
+    """Name of a source as Verilator is given it from the root.
+
+    Verilator writes the names into the C++ it generates, so without coverage
+    they are relative and a copy of the tree generates the same text. The
+    coverage report finds the checker files by their absolute names.
+    """
+    path = Path(path)
+    if coverage_on() or not path.is_relative_to(ROOT):
+        return str(path)
+    return str(path.relative_to(ROOT))
+
+
 # coverage
 # make test sets HDFE_COVERAGE=1. Every bench, top or unit, then carries
 # line, branch and cover-point counters, and every run writes its own data
@@ -201,9 +234,9 @@ def _compile(build, digest, incdirs, sources, folder):
     shutil.rmtree(scratch, ignore_errors=True)
     command = ["verilator", *VERILATOR_FLAGS, *coverage_flags(), "-Mdir", str(scratch), "-o", "Vhdfe_tb"]
     command += [f"-G{name}={value}" for name, value in BUILDS[build].items()]
-    command += [f"-I{d}" for d in incdirs] + [f"-I{TB_DIR}"]
+    command += [f"-I{source_name(d)}" for d in incdirs] + [f"-I{source_name(TB_DIR)}"]
     testbench = tb_files()
-    command += [str(testbench[0])] + [str(s) for s in sources] + [str(t) for t in testbench[1:]]
+    command += [source_name(path) for path in [testbench[0], *sources, *testbench[1:]]]
     command += [str(path) for path in tb_cpp_files()]
     log = folder / f"build_{digest}.log"
     with open(log, "w") as out:

@@ -69,8 +69,9 @@ def build(obj, top, sources, options=(), what=None):
         sources.append(COVER_CHECK)
     obj = Path(obj)
     binary = obj / top
-    command = VERILATOR + [f"-I{INCLUDE}", "--top-module", top, "--Mdir", str(obj), "-o", top]
-    command += hdfe_sim.coverage_flags() + list(options) + [str(ROOT / source) for source in sources]
+    command = VERILATOR + [f"-I{hdfe_sim.source_name(INCLUDE)}", "--top-module", top, "--Mdir", str(obj.resolve()),
+                           "-o", top]
+    command += hdfe_sim.coverage_flags() + list(options) + [hdfe_sim.source_name(ROOT / source) for source in sources]
     stamp = Path(f"{obj}.stamp")
     wanted = digest(command, sources)
     obj.parent.mkdir(parents=True, exist_ok=True)
@@ -80,7 +81,7 @@ def build(obj, top, sources, options=(), what=None):
             BENCH_NAMES[str(binary)] = bench_name(sources)
             return binary
         stamp.unlink(missing_ok=True)
-        result = subprocess.run(command, cwd=obj.parent, capture_output=True, text=True)
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
         obj.mkdir(parents=True, exist_ok=True)
         (obj / "build.log").write_text(result.stdout + result.stderr)
         if result.returncode != 0 or not binary.exists():
