@@ -44,10 +44,16 @@ lint-large lint-small: lint-%:
 	  $(if $(filter large,$*),$(subst -G,-G ,$(LARGE)),$(subst -G,-G ,$(SMALL))) \
 	  $(RTL_SRC) $(shell cat $(CHECK_F))
 
-# the instrumented run is the test run, so CI runs the suite once
+# The instrumented run is the test run, so CI runs the suite once. The
+# benches compile through ccache in $(CCACHE_DIR) where it is installed, and
+# its counts of this run are printed at the end.
+test: export CCACHE_DIR ?= $(abspath $(BUILD)/ccache)
+
 test:
 	rm -rf $(BUILD)/coverage/data
+	-ccache --zero-stats > /dev/null 2>&1
 	HDFE_COVERAGE=1 python3 -m pytest -q -n auto --dist loadgroup --durations=25 dv/tests
+	-ccache --show-stats 2> /dev/null
 
 .PHONY: coverage
 coverage:

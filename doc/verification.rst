@@ -791,6 +791,17 @@ rows are waived, each with its reason in ``dv/mutants/waivers.tsv``, and
 a survivor without either stays in ``dv/mutants/known_survivors.tsv``
 with its reason as a known issue.
 
+The copies compile through one ccache folder, ``build/mutants/ccache``.
+Without coverage the benches name their sources relative to the root, so
+a copy generates the same C++ text as any other, and only the files whose
+text the fault changed are compiled again. The cache key holds the
+compiler, its flags and the text of every file read, and a failed compile
+is never stored, so the cache cannot pass a stale build. The first mutant
+of each unit test runs before the others of that test to fill the cache,
+and ``make mutants`` prints the hits and misses of the run.
+``HDFE_MUTANTS`` runs a list of rows (``HDFE_MUTANTS=M07,M24``) and
+``HDFE_MUTANT_JOBS`` sets the number of jobs.
+
 .. list-table:: Mutant results, measured by ``make mutants`` and ``make equiv``
    :header-rows: 1
 
