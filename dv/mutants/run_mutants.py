@@ -462,8 +462,10 @@ def main():
         hits = counts.get("direct_cache_hit", 0) + counts.get("preprocessed_cache_hit", 0)
         misses = counts.get("cache_miss", 0)
         print(f"compiler cache: {hits} hits, {misses} misses of {hits + misses} C++ compiles in {CACHE}")
+    elif shutil.which("ccache") is None:
+        print("compiler cache: ccache is not installed, so every copy compiled without it")
     else:
-        print("compiler cache: ccache is not installed, every copy compiled without it")
+        print("compiler cache: ccache gave no counts")
     return 1 if failures else 0
 
 
