@@ -110,34 +110,50 @@ pnr-%:
 	  openroad -no_init -no_splash -exit $(PNR_DIR)/src/syn/pnr_sta.tcl > $(PNR_DIR)/log/$*_sta.log 2>&1
 
 # gate-level test of the top at the smallest parameter set
-GATE_DIR    ?= $(BUILD)/gate
-GATE_WORK   := $(abspath $(GATE_DIR)/work)
-GATE_LIMIT  ?= 150m
-GATE_SIZES  := -Phdfe_gate_tb.NUM_ANT=1 -Phdfe_gate_tb.NUM_LUT=8 -Phdfe_gate_tb.NUM_COEF=24 \
-  -Phdfe_gate_tb.NUM_LANES=4
-GATE_NETLIST = $(GATE_WORK)/results/asap7/hdfe_top/gate/1_2_yosys.v
-CELL_MODELS  = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+GATE_DIR     ?= $(BUILD)/gate
+GATE_PARAMS  := NUM_ANT=1 NUM_LUT=8 NUM_COEF=24 NUM_LANES=4
+GATE_SIZES   := $(addprefix -Phdfe_gate_tb.,$(GATE_PARAMS))
+GATE_NETLIST  = $(GATE_DIR)/hdfe_top.v
+GATE_LIMIT   ?= 45m
+GATE_MEMORY  ?= 8388608
+CELL_MODELS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_TIME     = /usr/bin/time -f '%e s wall, %M KB peak'
 
+# Synthesis runs Yosys on its own script rather than the flow, because the
+# flow's ABC mapping of the accumulator runs out of memory. The netlist is
+# moved into place only after it has passed the cell check.
 gate-synth:
-	rm -rf $(GATE_DIR)/src $(GATE_WORK)
-	mkdir -p $(GATE_DIR)/src
+	rm -rf $(GATE_DIR)/src $(GATE_DIR)/synth $(GATE_NETLIST)
+	mkdir -p $(GATE_DIR)/src $(GATE_DIR)/synth
 	cp -r rtl syn $(GATE_DIR)/src/
-	timeout $(GATE_LIMIT) $(MAKE) -j 1 -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath $(GATE_DIR)/src/syn/config.mk) \
-	  HDFE_UNIT=hdfe_top HDFE_SIZE=gate FLOW_VARIANT=gate WORK_HOME=$(GATE_WORK) synth > $(GATE_DIR)/synth.log 2>&1
+	ulimit -v $(GATE_MEMORY) && cd $(GATE_DIR)/src && HDFE_GATE_PARAMS="$(GATE_PARAMS)" \
+	  HDFE_GATE_NETLIST=$(abspath $(GATE_DIR)/synth/hdfe_top.v) FLOW_HOME=$(FLOW_HOME) \
+	  $(GATE_TIME) -o $(abspath $(GATE_DIR)/synth/time.txt) \
+	  timeout $(GATE_LIMIT) yosys -q -l $(abspath $(GATE_DIR)/synth/yosys.log) -c syn/gate_synth.tcl
+	set -o pipefail; python3 syn/gate_check.py $(GATE_DIR)/synth/hdfe_top.v --top hdfe_top --cells $(CELL_MODELS) \
+	  --macros $(SYN_MACROS) | tee $(GATE_DIR)/synth/check.txt
+	mv $(GATE_DIR)/synth/hdfe_top.v $(GATE_NETLIST)
+	awk '/Count including submodules/ { top = 1 } top && / cells$$/ { print; exit }' $(GATE_DIR)/synth/hdfe_top.stat
+	cat $(GATE_DIR)/synth/time.txt
 
 # The same testbench runs on the RTL and on the netlist, and both traces of
 # every output must match.
 gate:
 	test -f $(GATE_NETLIST)
+	rm -rf $(GATE_DIR)/rtl $(GATE_DIR)/net
 	mkdir -p $(GATE_DIR)/rtl $(GATE_DIR)/net
 	iverilog -g2005 -DSYNTHESIS -DHDFE_GATE_RTL -Irtl/include -s hdfe_gate_tb $(GATE_SIZES) \
 	  -o $(GATE_DIR)/rtl/sim.vvp dv/gate/hdfe_gate_tb.v dv/gate/hdfe_gate_macros.v $(RTL_SRC)
-	iverilog -g2005 -Irtl/include -s hdfe_gate_tb $(GATE_SIZES) -o $(GATE_DIR)/net/sim.vvp \
+	ulimit -v $(GATE_MEMORY) && $(GATE_TIME) -o $(GATE_DIR)/net/compile_time.txt \
+	  iverilog -g2005 -Irtl/include -s hdfe_gate_tb $(GATE_SIZES) -o $(GATE_DIR)/net/sim.vvp \
 	  dv/gate/hdfe_gate_tb.v dv/gate/hdfe_gate_macros.v $(GATE_NETLIST) $(CELL_MODELS)
-	cd $(GATE_DIR)/rtl && vvp -n sim.vvp | tee sim.log | grep '^PASS'
-	cd $(GATE_DIR)/net && vvp -n sim.vvp | tee sim.log | grep '^PASS'
+	cd $(GATE_DIR)/rtl && $(GATE_TIME) -o run_time.txt vvp -n sim.vvp > sim.log
+	grep '^PASS' $(GATE_DIR)/rtl/sim.log
+	ulimit -v $(GATE_MEMORY) && cd $(GATE_DIR)/net && $(GATE_TIME) -o run_time.txt vvp -n sim.vvp > sim.log
+	grep '^PASS' $(GATE_DIR)/net/sim.log
 	cmp $(GATE_DIR)/rtl/trace.txt $(GATE_DIR)/net/trace.txt
+	cat $(GATE_DIR)/net/compile_time.txt $(GATE_DIR)/net/run_time.txt
 
 # reset from X of the unit netlists that make pnr synthesized
 gate-units: $(addprefix gate-unit-,$(PNR_LAYOUTS))
