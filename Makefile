@@ -121,7 +121,7 @@ CELL_MODELS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)
 GATE_TIME     = /usr/bin/time -f '%e s wall, %M KB peak'
 
 # Synthesis runs Yosys on its own script rather than the flow, because the
-# flow's ABC mapping of the accumulator runs out of memory. The netlist is
+# flow's ABC mapping of the accumulator's basis runs out of memory. The netlist is
 # moved into place only after it has passed the cell check.
 gate-synth:
 	rm -rf $(GATE_DIR)/src $(GATE_DIR)/synth $(GATE_NETLIST)
@@ -138,22 +138,25 @@ gate-synth:
 	cat $(GATE_DIR)/synth/time.txt
 
 # The same testbench runs on the RTL and on the netlist, and both traces of
-# every output must match.
+# every output must match. The netlist compile and run are held to
+# GATE_MEMORY like synthesis.
 gate:
 	test -f $(GATE_NETLIST)
 	rm -rf $(GATE_DIR)/rtl $(GATE_DIR)/net
 	mkdir -p $(GATE_DIR)/rtl $(GATE_DIR)/net
 	iverilog -g2005 -DSYNTHESIS -DHDFE_GATE_RTL -Irtl/include -s hdfe_gate_tb $(GATE_SIZES) \
 	  -o $(GATE_DIR)/rtl/sim.vvp dv/gate/hdfe_gate_tb.v dv/gate/hdfe_gate_macros.v $(RTL_SRC)
+	cd $(GATE_DIR)/rtl && $(GATE_TIME) -o run_time.txt vvp -n sim.vvp > sim.log
+	grep -E '^(PASS|FAIL)' $(GATE_DIR)/rtl/sim.log | head -n 20
+	grep -q '^PASS' $(GATE_DIR)/rtl/sim.log
 	ulimit -v $(GATE_MEMORY) && $(GATE_TIME) -o $(GATE_DIR)/net/compile_time.txt \
 	  iverilog -g2005 -Irtl/include -s hdfe_gate_tb $(GATE_SIZES) -o $(GATE_DIR)/net/sim.vvp \
 	  dv/gate/hdfe_gate_tb.v dv/gate/hdfe_gate_macros.v $(GATE_NETLIST) $(CELL_MODELS)
-	cd $(GATE_DIR)/rtl && $(GATE_TIME) -o run_time.txt vvp -n sim.vvp > sim.log
-	grep '^PASS' $(GATE_DIR)/rtl/sim.log
 	ulimit -v $(GATE_MEMORY) && cd $(GATE_DIR)/net && $(GATE_TIME) -o run_time.txt vvp -n sim.vvp > sim.log
-	grep '^PASS' $(GATE_DIR)/net/sim.log
+	grep -E '^(PASS|FAIL)' $(GATE_DIR)/net/sim.log | head -n 20
+	grep -q '^PASS' $(GATE_DIR)/net/sim.log
 	cmp $(GATE_DIR)/rtl/trace.txt $(GATE_DIR)/net/trace.txt
-	cat $(GATE_DIR)/net/compile_time.txt $(GATE_DIR)/net/run_time.txt
+	cat $(GATE_DIR)/rtl/run_time.txt $(GATE_DIR)/net/compile_time.txt $(GATE_DIR)/net/run_time.txt
 
 # reset from X of the unit netlists that make pnr synthesized
 gate-units: $(addprefix gate-unit-,$(PNR_LAYOUTS))

@@ -56,10 +56,10 @@ setattr -unset init
 hierarchy -check -top $top
 
 # Generic gates with the hierarchy kept. ABC is left out, because its
-# liberty mapping of the accumulator basis needs more memory than this
-# machine has, and a netlist for simulation need not be small. Booth
-# multipliers keep it small enough for Icarus. FSM extraction is left out,
-# so state registers keep their encoding.
+# liberty mapping of the accumulator's basis needs more memory than this
+# machine has and doubles the cell count, and a netlist for simulation need
+# not be small. FSM extraction is left out, so state registers keep their
+# encoding.
 synth -top $top -noabc -nofsm -booth
 chformal -remove
 delete t:\$print

@@ -88,12 +88,32 @@ violation or negative setup or hold slack at either corner. `make
 gate-units` takes the synthesized netlist of each of these units out of
 reset from X in Icarus and fails when an output stays unknown, except
 the unreset payloads that the Makefile lists with a valid or start output
-qualifying each. `make gate-synth` synthesizes the top at one
-antenna, 8 LUTs, 24 coefficients and 4 lanes, and `make gate` runs one
-testbench (`dv/gate/hdfe_gate_tb.v`) on that netlist and on the RTL and
-compares the traces of every output. The testbench has run on the RTL
-only, because the top's synthesis has not finished on this machine. These
-targets need OpenROAD and Icarus Verilog.
+qualifying each.
+
+`make gate-synth` synthesizes the top at one antenna, 8 LUTs, 24
+coefficients and 4 lanes, the smallest parameter set that holds every
+unit. It runs Yosys on `syn/gate_synth.tcl` instead of the flow, because
+the flow's ABC mapping of the accumulator's basis runs out of memory. The
+script reads the RTL with the flow's slang options, keeps the hierarchy,
+builds Booth multipliers, maps the flip-flops with `dfflibmap` to the
+flow's WC RVT libraries and maps the remaining Yosys gates one to one onto
+ASAP7 cells with `syn/gate_cells.v`, without ABC. The RAM macros stay as
+fakeram and fakeregfile instances. The run is stopped after 45 minutes
+(`GATE_LIMIT`) or at 8 GiB (`GATE_MEMORY`), and `syn/gate_check.py`
+fails it on an unknown or internal Yosys cell or a behavioural block
+before the netlist is put in place. `make gate` runs one testbench
+(`dv/gate/hdfe_gate_tb.v`) from X on the RTL and on that netlist in
+Icarus, with the same memory limit for the netlist, and compares the
+traces of every output. These targets need Yosys with the slang plugin,
+Icarus Verilog, GNU time and the ASAP7 platform of the OpenROAD flow.
+Their last results are listed below.
+
+| target | result |
+| --- | --- |
+| `make gate-synth` | finished in 1,094 s at 3.3 GiB peak, with layouts running on the same 8 cores |
+| netlist | 1,453,023 cells counting every module instance (112,985 flip-flops) and 61 macros, no unknown cell, internal cell or behavioural block |
+| `make gate`, RTL | passes, 4,026 cycles with 3,000 DAC beats in 38 s |
+| `make gate`, netlist | fails, Icarus ran out of its 8 GiB after 368 s of compiling the netlist |
 
 ## Features that work
 
@@ -243,7 +263,7 @@ cells):
 | issue | reason |
 | --- | --- |
 | Layout covers six routed layouts (four units whole, two repeated sub-units), and twelve units have no finished layout of this release's RTL. `make pnr` as a whole has not been run, and it fails while a unit in `PNR_LAYOUTS` does not route. | The routed layouts meet 2,712 ps at both corners with no DRC violation. The observation schedule's row comes from the RTL before its idle-tap count, and the adaptation controller's layout of this release was still in detailed route when the release was cut. The interpolator, one CFR pulse generator, one accumulator lane, the alignment's correlator, the clip and the overpower detector were queued or running in one `make pnr` on this machine, which also ran the regressions. The accumulator, alignment, CFR stage, solver, capture, output, register file, builder, clip and interpolator have no finished layout. On this machine a layout of 12,000 to 14,000 cells took 97 to 133 minutes with three cores while other builds ran. |
-| No synthesis of the whole top has finished, so the gate-level test has not run on a netlist. | Synthesis of the large-build top ran for 92 minutes without finishing its gate mapping. `make gate-synth` of the smallest top (one antenna, 8 LUTs, 24 coefficients, 4 lanes) ran for 118 minutes under a 9 GB memory cap and stopped when ABC failed on the accumulator's basis module, the 48th module it mapped, at 8.8 GB. `make synth` runs unit by unit. `dv/gate/hdfe_gate_tb.v` passes on the RTL in Icarus from X, and `make gate-units` passes on the netlists of seven units. |
+| The gate-level test has not run on a netlist. `make gate` stops when Icarus runs out of memory compiling the netlist of the top. | `make gate-synth` finishes in 18 minutes with 1,453,023 cells. Icarus needs about 1.5 GB to read that netlist and about 6.4 KB for each cell instance it elaborates (0.75 GB for the correlator's 116,561 cells), about 11 GB in all, and its compile stopped at the 8 GiB limit. Mapping with ABC gives no smaller netlist to fall back on, because the flow's area script ran out of memory at 8.8 GB on the accumulator's basis and a plain liberty mapping of that module took 3.5 GB and doubled its cells against the generic gates. The RTL run of the testbench passes from X. `make gate-units` passes on the netlists of seven units. |
 | Synthesis of the alignment unit takes about 60 minutes on a loaded machine, at `make synth`'s limit for it, and the accumulator and actuator 28 to 54 minutes. | Flattened, ABC does not finish them. Kept hierarchical, the actuator is mapped with ABC's area script, which makes its lanes about 1.4 times larger. |
 | Before placement 888 pins of the accumulator (13 in each of its 68 lanes) exceed the 320 ps slew limit at 878.7 ps. | They are driven by the per-lane control registers, and the netlist is not buffered before placement. Setup slack is 1,237.0 ps with no endpoint within 10% of the period. |
 | `hdfe_align.v` has about 620 lines of logic, just past the split point. | The equivalence proof of M33 names its peak registers, and the file was left whole. |
