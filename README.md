@@ -113,7 +113,7 @@ Their last results are listed below.
 | `make gate-synth` | finished in 1,094 s at 3.3 GiB peak, with layouts running on the same 8 cores |
 | netlist | 1,453,023 cells counting every module instance (112,985 flip-flops) and 61 macros, no unknown cell, internal cell or behavioural block |
 | `make gate`, RTL | passes, 4,026 cycles with 3,000 DAC beats in 38 s |
-| `make gate`, netlist | fails, Icarus ran out of its 8 GiB after 368 s of compiling the netlist |
+| `make gate`, netlist | fails, Icarus ran out of its 8 GiB after 368 s and 471 s of compiling the netlist in two runs |
 
 ## Features that work
 
