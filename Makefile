@@ -158,6 +158,28 @@ gate:
 	cmp $(GATE_DIR)/rtl/trace.txt $(GATE_DIR)/net/trace.txt
 	cat $(GATE_DIR)/rtl/run_time.txt $(GATE_DIR)/net/compile_time.txt $(GATE_DIR)/net/run_time.txt
 
+# The netlist of the top with the adaptation engine replaced by its RTL,
+# which fits the memory limit that the whole netlist does not. It needs the
+# RTL trace of make gate.
+GATE_ENGINE := hdfe_adapt_engine$$hdfe_top.u_engine
+
+gate-engine-rtl:
+	test -f $(GATE_NETLIST)
+	test -f $(GATE_DIR)/rtl/trace.txt
+	rm -rf $(GATE_DIR)/engine_rtl
+	mkdir -p $(GATE_DIR)/engine_rtl
+	python3 dv/gate/rtl_island.py $(GATE_NETLIST) '$(GATE_ENGINE)' hdfe_adapt_engine \
+	  $(GATE_DIR)/engine_rtl/netlist.v --params $(GATE_PARAMS)
+	ulimit -v $(GATE_MEMORY) && $(GATE_TIME) -o $(GATE_DIR)/engine_rtl/compile_time.txt \
+	  iverilog -g2005 -DSYNTHESIS -Irtl/include -s hdfe_gate_tb $(GATE_SIZES) -o $(GATE_DIR)/engine_rtl/sim.vvp \
+	  dv/gate/hdfe_gate_tb.v dv/gate/hdfe_gate_macros.v $(GATE_DIR)/engine_rtl/netlist.v \
+	  $(filter-out rtl/hdfe_top.v,$(RTL_SRC)) $(CELL_MODELS)
+	ulimit -v $(GATE_MEMORY) && cd $(GATE_DIR)/engine_rtl && $(GATE_TIME) -o run_time.txt vvp -n sim.vvp > sim.log
+	grep -E '^(PASS|FAIL)' $(GATE_DIR)/engine_rtl/sim.log | head -n 20
+	grep -q '^PASS' $(GATE_DIR)/engine_rtl/sim.log
+	cmp $(GATE_DIR)/rtl/trace.txt $(GATE_DIR)/engine_rtl/trace.txt
+	cat $(GATE_DIR)/engine_rtl/compile_time.txt $(GATE_DIR)/engine_rtl/run_time.txt
+
 # reset from X of the unit netlists that make pnr synthesized
 gate-units: $(addprefix gate-unit-,$(PNR_LAYOUTS))
 
@@ -180,7 +202,7 @@ gate-unit-%:
 mutants:
 	python3 dv/mutants/run_mutants.py
 
-.PHONY: equiv formal gate gate-synth gate-units
+.PHONY: equiv formal gate gate-engine-rtl gate-synth gate-units
 equiv:
 	python3 dv/formal/equiv/run_equiv.py
 

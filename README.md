@@ -104,7 +104,13 @@ fails it on an unknown or internal Yosys cell or a behavioural block
 before the netlist is put in place. `make gate` runs one testbench
 (`dv/gate/hdfe_gate_tb.v`) from X on the RTL and on that netlist in
 Icarus, with the same memory limit for the netlist, and compares the
-traces of every output. These targets need Yosys with the slang plugin,
+traces of every output. `make gate-engine-rtl` runs the same test on
+the netlist with the adaptation engine put back as RTL
+(`dv/gate/rtl_island.py`), which fits the memory limit, and compares its
+trace with the RTL trace of `make gate`. The engine stays idle in this
+test, so this covers the transmit path, the bus ports, the register file
+and the observation units at gate level, and the engine's outputs only as
+RTL. These targets need Yosys with the slang plugin,
 Icarus Verilog, GNU time and the ASAP7 platform of the OpenROAD flow.
 Their last results are listed below.
 
