@@ -155,7 +155,7 @@ gate:
 	ulimit -v $(GATE_MEMORY) && cd $(GATE_DIR)/net && $(GATE_TIME) -o run_time.txt vvp -n sim.vvp > sim.log
 	grep -E '^(PASS|FAIL)' $(GATE_DIR)/net/sim.log | head -n 20
 	grep -q '^PASS' $(GATE_DIR)/net/sim.log
-	cmp $(GATE_DIR)/rtl/trace.txt $(GATE_DIR)/net/trace.txt
+	python3 dv/gate/trace_compare.py $(GATE_DIR)/rtl/trace.txt $(GATE_DIR)/net/trace.txt
 	cat $(GATE_DIR)/rtl/run_time.txt $(GATE_DIR)/net/compile_time.txt $(GATE_DIR)/net/run_time.txt
 
 # The netlist of the top with the adaptation engine replaced by its RTL,
@@ -177,7 +177,7 @@ gate-engine-rtl:
 	ulimit -v $(GATE_MEMORY) && cd $(GATE_DIR)/engine_rtl && $(GATE_TIME) -o run_time.txt vvp -n sim.vvp > sim.log
 	grep -E '^(PASS|FAIL)' $(GATE_DIR)/engine_rtl/sim.log | head -n 20
 	grep -q '^PASS' $(GATE_DIR)/engine_rtl/sim.log
-	cmp $(GATE_DIR)/rtl/trace.txt $(GATE_DIR)/engine_rtl/trace.txt
+	python3 dv/gate/trace_compare.py $(GATE_DIR)/rtl/trace.txt $(GATE_DIR)/engine_rtl/trace.txt
 	cat $(GATE_DIR)/engine_rtl/compile_time.txt $(GATE_DIR)/engine_rtl/run_time.txt
 
 # reset from X of the unit netlists that make pnr synthesized

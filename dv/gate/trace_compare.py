@@ -1,0 +1,55 @@
+"""Compare the netlist trace of the gate-level test with the RTL trace.
+
+A digit that the RTL leaves unknown matches any netlist value, because a
+Verilog arithmetic operator makes its whole result unknown when one operand
+bit is, while the gates compute every bit they can. Every other digit,
+including an unknown one in the netlist, must match exactly.
+"""
+
+import argparse
+import sys
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("rtl")
+    parser.add_argument("netlist")
+    args = parser.parse_args()
+
+    with open(args.rtl) as handle:
+        rtl_lines = handle.read().splitlines()
+    with open(args.netlist) as handle:
+        net_lines = handle.read().splitlines()
+
+    errors = []
+    resolved = 0
+    if len(rtl_lines) != len(net_lines):
+        errors.append(f"{len(rtl_lines)} RTL lines against {len(net_lines)} netlist lines")
+    for rtl_line, net_line in zip(rtl_lines, net_lines):
+        rtl_fields = rtl_line.split()
+        net_fields = net_line.split()
+        if len(rtl_fields) != len(net_fields) or rtl_fields[0] != net_fields[0]:
+            errors.append(f"lines differ in shape: '{rtl_line}' against '{net_line}'")
+            continue
+        for index, (rtl, net) in enumerate(zip(rtl_fields, net_fields)):
+            if len(rtl) != len(net):
+                errors.append(f"cycle {rtl_fields[0]} field {index}: widths differ")
+                continue
+            for rtl_digit, net_digit in zip(rtl, net):
+                if rtl_digit == net_digit:
+                    continue
+                if rtl_digit == "x":
+                    resolved += 1
+                    continue
+                errors.append(f"cycle {rtl_fields[0]} field {index}: RTL {rtl} netlist {net}")
+                break
+
+    for error in errors[:20]:
+        print(f"FAIL {error}")
+    if errors:
+        sys.exit(f"{len(errors)} differences between {args.rtl} and {args.netlist}")
+    print(f"PASS {len(rtl_lines)} cycles match, {resolved} digits unknown in the RTL are known in the netlist")
+
+
+if __name__ == "__main__":
+    main()

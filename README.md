@@ -104,7 +104,11 @@ fails it on an unknown or internal Yosys cell or a behavioural block
 before the netlist is put in place. `make gate` runs one testbench
 (`dv/gate/hdfe_gate_tb.v`) from X on the RTL and on that netlist in
 Icarus, with the same memory limit for the netlist, and compares the
-traces of every output. `make gate-engine-rtl` runs the same test on
+traces of every output with `dv/gate/trace_compare.py`. A trace digit
+that the RTL leaves unknown matches any netlist value, because a Verilog
+arithmetic operator makes its whole result unknown when one operand bit
+is, while the gates compute every bit they can. Every other digit must
+match exactly, an unknown one in the netlist included. `make gate-engine-rtl` runs the same test on
 the netlist with the adaptation engine put back as RTL
 (`dv/gate/rtl_island.py`), which fits the memory limit, and compares its
 trace with the RTL trace of `make gate`. The engine stays idle in this
