@@ -108,22 +108,25 @@ traces of every output with `dv/gate/trace_compare.py`. A trace digit
 that the RTL leaves unknown matches any netlist value, because a Verilog
 arithmetic operator makes its whole result unknown when one operand bit
 is, while the gates compute every bit they can. Every other digit must
-match exactly, an unknown one in the netlist included. `make gate-engine-rtl` runs the same test on
-the netlist with the adaptation engine put back as RTL
-(`dv/gate/rtl_island.py`), which fits the memory limit, and compares its
-trace with the RTL trace of `make gate`. The engine stays idle in this
-test, so this covers the transmit path, the bus ports, the register file
-and the observation units at gate level, and the engine's outputs only as
-RTL. These targets need Yosys with the slang plugin,
-Icarus Verilog, GNU time and the ASAP7 platform of the OpenROAD flow.
-Their last results are listed below.
+match exactly, an unknown one in the netlist included.
+
+Because the whole netlist does not fit the memory limit in Icarus, `make
+gate-engine-rtl` runs the same test on the netlist with the adaptation
+engine put back as RTL (`dv/gate/rtl_island.py`) and compares its trace
+with the RTL trace of `make gate`. The engine stays idle in this test, so
+it covers the transmit path, the bus ports, the register file and the
+observation units at gate level, 569,257 of the 1,452,962 cells, and the
+engine's outputs only as RTL. These targets need Yosys with the slang
+plugin, Icarus Verilog, GNU time and the ASAP7 platform of the OpenROAD
+flow. Their last results are listed below.
 
 | target | result |
 | --- | --- |
 | `make gate-synth` | finished in 1,094 s at 3.3 GiB peak, with layouts running on the same 8 cores |
-| netlist | 1,453,023 cells counting every module instance (112,985 flip-flops) and 61 macros, no unknown cell, internal cell or behavioural block |
+| netlist | 1,452,962 standard cells counting every module instance (112,985 flip-flops) and 61 macros, no unknown cell, internal cell or behavioural block |
 | `make gate`, RTL | passes, 4,026 cycles with 3,000 DAC beats in 38 s |
 | `make gate`, netlist | fails, Icarus ran out of its 8 GiB after 368 s and 471 s of compiling the netlist in two runs |
+| `make gate-engine-rtl` | compiled in 148 s at 5.9 GiB and ran in 2,462 s at 2.1 GiB. Every control output is known from the last reset cycle on, and the trace matches the RTL, with 47,200 DAC digits known in the netlist where the RTL leaves them unknown. This run ended in the exact `cmp` that the target used before, and `dv/gate/trace_compare.py` passes on its two traces |
 
 ## Features that work
 
@@ -273,7 +276,7 @@ cells):
 | issue | reason |
 | --- | --- |
 | Layout covers six routed layouts (four units whole, two repeated sub-units), and twelve units have no finished layout of this release's RTL. `make pnr` as a whole has not been run, and it fails while a unit in `PNR_LAYOUTS` does not route. | The routed layouts meet 2,712 ps at both corners with no DRC violation. The observation schedule's row comes from the RTL before its idle-tap count, and the adaptation controller's layout of this release was still in detailed route when the release was cut. The interpolator, one CFR pulse generator, one accumulator lane, the alignment's correlator, the clip and the overpower detector were queued or running in one `make pnr` on this machine, which also ran the regressions. The accumulator, alignment, CFR stage, solver, capture, output, register file, builder, clip and interpolator have no finished layout. On this machine a layout of 12,000 to 14,000 cells took 97 to 133 minutes with three cores while other builds ran. |
-| The gate-level test has not run on a netlist. `make gate` stops when Icarus runs out of memory compiling the netlist of the top. | `make gate-synth` finishes in 18 minutes with 1,453,023 cells. Icarus needs about 1.5 GB to read that netlist and about 6.4 KB for each cell instance it elaborates (0.75 GB for the correlator's 116,561 cells), about 11 GB in all, and its compile stopped at the 8 GiB limit. Mapping with ABC gives no smaller netlist to fall back on, because the flow's area script ran out of memory at 8.8 GB on the accumulator's basis and a plain liberty mapping of that module took 3.5 GB and doubled its cells against the generic gates. The RTL run of the testbench passes from X. `make gate-units` passes on the netlists of seven units. |
+| The gate-level test has not run on the whole netlist of the top. `make gate` stops when Icarus runs out of memory compiling it, and `make gate-engine-rtl` runs the netlist with the adaptation engine as RTL. | `make gate-synth` finishes in 18 minutes with 1,452,962 cells. Icarus needs about 1.5 GB to read that netlist and about 6.4 KB for each cell instance it elaborates (0.75 GB for the correlator's 116,561 cells), about 11 GB in all, and its compile stopped at the 8 GiB limit. Mapping with ABC gives no smaller netlist to fall back on, because the flow's area script ran out of memory at 8.8 GB on the accumulator's basis and a plain liberty mapping of that module took 3.5 GB and doubled its cells against the generic gates. The RTL run of the testbench passes from X, and with the engine as RTL the other 569,257 cells pass it as well. The engine stays idle in the test, so its 883,705 cells have not been simulated. From cycle 1,073 the RTL leaves the DAC data unknown, traced in the RTL to the output register of the first CFR stage at cycle 1,019, where the netlist computes known values. `make gate-units` passes on the netlists of seven units. |
 | Synthesis of the alignment unit takes about 60 minutes on a loaded machine, at `make synth`'s limit for it, and the accumulator and actuator 28 to 54 minutes. | Flattened, ABC does not finish them. Kept hierarchical, the actuator is mapped with ABC's area script, which makes its lanes about 1.4 times larger. |
 | Before placement 888 pins of the accumulator (13 in each of its 68 lanes) exceed the 320 ps slew limit at 878.7 ps. | They are driven by the per-lane control registers, and the netlist is not buffered before placement. Setup slack is 1,237.0 ps with no endpoint within 10% of the period. |
 | `hdfe_align.v` has about 620 lines of logic, just past the split point. | The equivalence proof of M33 names its peak registers, and the file was left whole. |
