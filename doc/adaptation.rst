@@ -290,9 +290,12 @@ the flip request.
 An engine soft reset aborts a build and so ends a claim whose flip has not
 been requested. It keeps a claim whose flip was requested, because that
 flip is still pending or in flight in the commit engine, and the claim
-then ends by one of the rules above. Clearing ``ADAPT_CTRL`` bit 0 while
-the flip is pending makes software the owner, which drops the flip as
-refused and ends the claim in that cycle.
+then ends by one of the rules above. The reset returns the antenna to
+state 0, and a kept flip that lands afterwards leaves it there, so the
+LUTs it makes live are not evaluated and the antenna's next capture starts
+a new iteration. Clearing ``ADAPT_CTRL`` bit 0 while the flip is pending
+makes software the owner, which drops the flip as refused (flip-refused
+bit) and ends the claim in that cycle.
 
 A flip lands only on an accepted sample. If the antenna's input stops
 (``s_axis_tx_tvalid`` held low) or its DAC side holds

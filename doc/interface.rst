@@ -262,8 +262,9 @@ Global registers
      - commit request refused because a commit was pending or in flight,
        or the request was malformed
    * - 11:8
-     - flip refused (software flip bit while the engine owns the banks, or
-       an engine flip refused at landing)
+     - flip refused (software flip bit while the engine owns the banks, an
+       engine flip refused at once or at landing, or a pending engine flip
+       dropped by a path soft reset or an owner change)
    * - 15:12
      - commit landed
    * - 19:16
