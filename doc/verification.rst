@@ -247,16 +247,26 @@ Top-level tests
    * - ``test_loop_idle_ant.py``
      - antenna 0's input stopped, and in a second run its DAC side held,
        during the last LUTs of its build: its flip waits with the bank
-       claim while the other antennas land two updates each, then lands
-       on the first sample accepted after the stream resumes, with the DAC
-       beats around it equal to the model. While the flip waits, a LUT
-       write of either bank answers SLVERR and writes nothing, and a
-       software request with ``FLIP`` gets ``pslverr`` and the flip-refused
-       bit. A path reset in the second wait, placed in another antenna's
-       accumulation, ends the claim and counts ``ADAPT_STALE``, while that
-       run lands its update and the other DAC streams match the model.
-       Large build only, and skipped in the small build, because the held
-       antenna needs three others beside it
+       claim while each other antenna lands two updates, then lands on the
+       first sample accepted after the stream resumes, with the DAC beats
+       around it equal to the model. While the flip waits, a LUT write of
+       either bank answers SLVERR and writes nothing, and a software request
+       with ``FLIP`` gets ``pslverr`` and the flip-refused bit. In the first
+       run the antenna's next flip waits too, and clearing its
+       ``ADAPT_CTRL`` bit 0 in another antenna's accumulation drops it as
+       refused and ends the claim without an ``ADAPT_STALE`` count. The idle
+       bank then takes a bus write, nothing lands when the stream resumes,
+       and the antenna's next build lands on the first sample after its
+       resume. In the second run a path reset in the second wait ends the
+       claim and counts ``ADAPT_STALE`` while the other antenna's run lands
+       its update. The third flip waits through an engine reset, which
+       clears the iteration state and keeps the claim and the flip, and
+       lands on the first sample after the resume. The testbench takes each
+       hold, release and reset on the first capture or step end that fits
+       it, and the checks read the antenna of every capture from the log,
+       so a solve refused and taken again shifts the steps but fails
+       nothing. Both builds, the small one with antenna 1 beside the held
+       antenna
    * - ``test_path_reset_placed.py``
      - a path reset that the engine sees in the first cycle of the
        evaluation (phase 6), and one cycle before, on and after the

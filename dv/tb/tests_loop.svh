@@ -20,6 +20,10 @@
   int loop_write_mark;
   int loop_idle_ant;
   bit loop_idle_sink;
+  logic [31:0] loop_ants;
+  int loop_act_next;
+  int loop_act_step;
+  logic [31:0] loop_held_iter[4];
   longint loop_lead;
   longint loop_engine_lead;
 
@@ -324,7 +328,8 @@
 
   // stops an antenna's input or DAC side during the last LUTs of its build, so that
   // its flip waits for samples while the other antennas go on adapting
-  task automatic loop_idle_hold(input int index, input int ant, input bit sink, input int luts_left);
+  task automatic loop_idle_hold(input int index, input int ant, input bit sink, input int luts_left,
+                                input bit probe);
     logic [31:0] rdata;
     bit matched;
     bit seen;
@@ -345,7 +350,9 @@
     log_event("loop_pending", $sformatf("%0d %0d %08h", index, matched, value));
     loop_log_regs($sformatf("pending%0d", index), ant);
     loop_dump_luts($sformatf("lut_pending%0d.txt", index), ant);
-    if (obs_arg($sformatf("IDLE_PROBE%0d", index), 0) == 0) return;
+    for (int a = 0; a < NUM_ANT; a++)
+    if (loop_ants[a]) obs_read(ant_reg(a, `HDFE_ANT_ADAPT_ITER), loop_held_iter[a]);
+    if (!probe) return;
 
     // a bus write of each bank and a software flip while the flip waits
     loop_probe_bank($sformatf("pending%0d", index), ant, 0);
@@ -422,11 +429,6 @@
       loop_placed_reset(index, ant, kind, delay);
       return;
     end
-    if (kind == "idle_src" || kind == "idle_sink") begin
-      log_event("loop_event", $sformatf("%0d %s", index, kind));
-      loop_idle_hold(index, ant, kind == "idle_sink", delay);
-      return;
-    end
     if (phase >= 0) begin
       loop_wait_phase(phase, matched, value);
       log_event("loop_phase", $sformatf("%0d %0d %0d %08h", index, phase, matched, value));
@@ -495,9 +497,134 @@
         loop_dump_luts($sformatf("lut_resumed%0d.txt", index), ant);
         if (kind == "collide_reset") loop_unmute(ant);
       end
-      "idle_reset": loop_idle_reset(index);
       default: fail($sformatf("unknown loop event %s", kind));
     endcase
+  endtask
+
+  // adaptation of the held antenna switched off while its flip waits and on again, then its
+  // samples let go; the idle bank is probed while software owns the banks
+  task automatic loop_idle_disable(input int index);
+    int ant;
+    bit matched;
+    logic [31:0] value;
+    logic [31:0] status;
+    ant = loop_idle_ant;
+    apb_write(`HDFE_REG_IRQ_STATUS, 32'h1 << (`HDFE_IRQ_FLIPREF_LSB + ant));
+    loop_log_regs($sformatf("predisable%0d", index), ant);
+    apb_write(ant_reg(ant, `HDFE_ANT_ADAPT_CTRL), 32'h0);
+    loop_log_regs($sformatf("disabled%0d", index), ant);
+    eng_log($sformatf("ev%0d", index), `HDFE_REG_ENG_STATUS);
+    obs_read(ant_reg(ant, `HDFE_ANT_COMMIT_STAT), status);
+    loop_probe_bank($sformatf("disabled%0d", index), ant, status[4] ? 0 : 1);
+    loop_probe_bank($sformatf("disabled%0d", index), ant, status[4] ? 1 : 0);
+    apb_write(ant_reg(ant, `HDFE_ANT_ADAPT_CTRL), 32'h1);
+    loop_wait(ant_reg(ant, `HDFE_ANT_COMMIT_STAT), LOOP_ST_OWNER, LOOP_ST_OWNER, LOOP_FLIP_LIMIT,
+              matched, value);
+    log_event("loop_owner", $sformatf("%0d %0d %08h", index, matched, value));
+    loop_log_regs($sformatf("enabled%0d", index), ant);
+    log_event("loop_release", $sformatf("%0d %0d", index, ant));
+    if (loop_idle_sink) set_stall(ant, 0);
+    else stream(ant, 1'b1);
+    wait_cycles(LOOP_FLIP_LIMIT);
+    loop_log_regs($sformatf("released%0d", index), ant);
+    loop_idle_ant = -1;
+  endtask
+
+  // engine soft reset between captures while the held antenna's flip waits
+  task automatic loop_idle_engine(input int index);
+    apb_write(`HDFE_REG_IRQ_STATUS, 32'h1 << (`HDFE_IRQ_FLIPREF_LSB + loop_idle_ant));
+    loop_log_regs($sformatf("preengine%0d", index), loop_idle_ant);
+    apb_write(`HDFE_REG_SOFT_RESET, OBS_ENGINE);
+    wait_cycles(16);
+    apb_write(`HDFE_REG_SOFT_RESET, 32'h0);
+    for (int a = 0; a < NUM_ANT; a++)
+    if (loop_ants[a]) loop_log_regs($sformatf("engine%0d_a%0d", index, a), a);
+  endtask
+
+  // every adapted antenna but the held one has requested count flips since the hold
+  task automatic loop_idle_updates(input int count, output bit enough);
+    logic [31:0] value;
+    enough = 1'b1;
+    for (int a = 0; a < NUM_ANT; a++)
+    if (loop_ants[a] && a != loop_idle_ant) begin
+      obs_read(ant_reg(a, `HDFE_ANT_ADAPT_ITER), value);
+      if (value < loop_held_iter[a] + 32'(count)) enough = 1'b0;
+    end
+  endtask
+
+  // Actions +ACT<n> of an idle-antenna run, taken in order. A capture action waits for a
+  // capture of antenna +ACT_ANT<n> (-1 any, -2 any but the held one) and is taken again on
+  // a later capture when the build or phase it needs never comes. A step-end action waits
+  // for +ACT_STEPS<n> step ends after the action before it and until the other antennas
+  // have made +ACT_UPDATES<n> flip requests since the hold.
+  function automatic bit loop_act_kind(input bit at_capture, output string kind);
+    if (!$value$plusargs($sformatf("ACT%0d=%%s", loop_act_next), kind)) return 1'b0;
+    if (kind == "idle_src" || kind == "idle_sink" || kind == "disable" || kind == "path_reset")
+      return at_capture;
+    return !at_capture;
+  endfunction
+
+  task automatic loop_act_capture(input int index, input int ant);
+    string kind;
+    int want;
+    int phase;
+    bit matched;
+    logic [31:0] value;
+    if (!loop_act_kind(1'b1, kind)) return;
+    want = obs_arg($sformatf("ACT_ANT%0d", loop_act_next), -1);
+    if (want >= 0 && ant != want) return;
+    if (want == -2 && ant == loop_idle_ant) return;
+    log_event("loop_act", $sformatf("%0d %0d %0d %s", loop_act_next, index, ant, kind));
+    if (kind == "idle_src" || kind == "idle_sink") begin
+      loop_idle_hold(index, ant, kind == "idle_sink", obs_arg($sformatf("ACT_AT%0d", loop_act_next), 0),
+                     obs_arg($sformatf("ACT_PROBE%0d", loop_act_next), 0) != 0);
+      if (loop_idle_ant < 0) return;
+    end else begin
+      if (loop_idle_ant < 0) begin
+        fail($sformatf("step %0d: %s with no antenna held", index, kind));
+        return;
+      end
+      phase = obs_arg($sformatf("ACT_PHASE%0d", loop_act_next), -1);
+      if (phase >= 0) begin
+        loop_wait_phase(phase, matched, value);
+        log_event("loop_phase", $sformatf("%0d %0d %0d %08h", index, phase, matched, value));
+        if (!matched) return;
+      end
+      wait_cycles(obs_arg($sformatf("ACT_AT%0d", loop_act_next), 0));
+      eng_log($sformatf("ev%0d", index), `HDFE_REG_ENG_STATUS);
+      if (kind == "disable") loop_idle_disable(index);
+      else loop_idle_reset(index);
+    end
+    log_event("loop_act_done", $sformatf("%0d %0d", loop_act_next, index));
+    loop_act_next++;
+    loop_act_step = index;
+  endtask
+
+  task automatic loop_act_end(input int index);
+    string kind;
+    bit enough;
+    forever begin
+      if (!loop_act_kind(1'b0, kind)) return;
+      if (loop_idle_ant < 0) begin
+        fail($sformatf("step %0d: %s with no antenna held", index, kind));
+        return;
+      end
+      if (index - loop_act_step < obs_arg($sformatf("ACT_STEPS%0d", loop_act_next), 0)) return;
+      loop_idle_updates(obs_arg($sformatf("ACT_UPDATES%0d", loop_act_next), 0), enough);
+      if (!enough) return;
+      log_event("loop_act", $sformatf("%0d %0d %0d %s", loop_act_next, index, loop_idle_ant, kind));
+      case (kind)
+        "resume": loop_idle_resume(index);
+        "engine": loop_idle_engine(index);
+        default: begin
+          fail($sformatf("unknown loop action %s", kind));
+          return;
+        end
+      endcase
+      log_event("loop_act_done", $sformatf("%0d %0d", loop_act_next, index));
+      loop_act_next++;
+      loop_act_step = index;
+    end
   endtask
 
   // identity tables live on bank 1, the actuator on, adaptation and observation enabled
@@ -547,7 +674,10 @@
     delay = obs_arg("DELAY", 3);
     dpd_ctrl = 32'(obs_arg("DPDCTRL", 32'h6000_0000));
     dump = obs_arg("DUMP", 1) != 0;
+    loop_ants = ants;
     loop_idle_ant = -1;
+    loop_act_next = 0;
+    loop_act_step = 0;
     wait_cycles(OBS_FLUSH);
     if ($value$plusargs("SETUP=%s", path)) eng_setup(path);
     loop_lead = -1;
@@ -618,6 +748,7 @@
           log_event("loop_pa", $sformatf("%0d back %s", index, path));
         end
         if ($value$plusargs($sformatf("EV%0d=%%s", index), kind)) loop_event(index, ant, kind);
+        loop_act_capture(index, ant);
         loop_wait(`HDFE_REG_ENG_STATUS, 32'h0, 32'h1, LOOP_PROCESS_LIMIT, matched, value);
         if (!matched) fail($sformatf("step %0d: processing still runs", index));
         loop_refusals(ants, value);
@@ -636,8 +767,13 @@
       if (dump) loop_dump_luts($sformatf("lut_flip%0d.txt", index), ant);
       apb_write(`HDFE_REG_OBS_CTRL, 32'h0);
       if (loop_idle_ant >= 0) loop_log_regs($sformatf("idle%0d", index), loop_idle_ant);
-      if (obs_arg($sformatf("IDLE_RESUME%0d", index), 0) != 0) loop_idle_resume(index);
+      loop_act_end(index);
+      // +STEPS bounds a run with actions, which ends once they are all taken
+      if (obs_arg("ACTS", 0) > 0 && loop_act_next >= obs_arg("ACTS", 0)) break;
     end
+    if (loop_act_next < obs_arg("ACTS", 0))
+      fail($sformatf("%0d steps run with action %0d of %0d not taken", steps, loop_act_next,
+                     obs_arg("ACTS", 0)));
     for (int a = 0; a < NUM_ANT; a++) if (ants[a]) loop_log_regs($sformatf("end_a%0d", a), a);
   endtask
 

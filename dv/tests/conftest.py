@@ -33,8 +33,10 @@ def _build_of(item):
 IDLE_RUNS = {
     "test_idle_input": "src",
     "test_idle_claim_access": "src",
+    "test_idle_disable": "src",
     "test_idle_dac": "sink",
     "test_idle_path_reset": "sink",
+    "test_idle_engine_reset": "sink",
 }
 
 

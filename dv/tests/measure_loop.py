@@ -119,7 +119,7 @@ def stat_fields(value):
 
 @dataclass
 class Step:
-    """Options of one capture: register writes before it, PA swaps, a disturbance, a held stream let go."""
+    """Options of one capture: register writes before it, PA swaps, a disturbance."""
 
     pre: dict = field(default_factory=dict)
     pa: str = None
@@ -129,8 +129,6 @@ class Step:
     phase: int = -1
     at: int = 0
     rearm: int = 0
-    probe: bool = False
-    resume: bool = False
 
 
 @dataclass
@@ -239,10 +237,6 @@ class LoopRun:
                 args += [f"+EV{index}={step.event}", f"+EV_PHASE{index}={step.phase}", f"+EV_AT{index}={step.at}"]
             if step.rearm:
                 args.append(f"+REARM{index}={int(step.rearm)}")
-            if step.probe:
-                args.append(f"+IDLE_PROBE{index}=1")
-            if step.resume:
-                args.append(f"+IDLE_RESUME{index}=1")
         return args
 
     def run(self, runner=None, timeout=3600):
