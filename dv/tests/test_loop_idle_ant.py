@@ -92,7 +92,7 @@ def plan(build, kind):
         actions += [Action("path_reset", ant=ANY_OTHER, phase=PHASE_ACCUM, at=2000), hold, Action("engine"),
                     Action("resume", steps=1)]
         steps = 3 * count + 4
-    # in round robin; a build of the held antenna that never comes costs one more round
+    # steps in round robin, and one round more for a build of the held antenna that does not come
     return actions, steps + count + 1
 
 
@@ -139,7 +139,7 @@ def bank(values):
 
 
 def event_of(result, kind, step):
-    """The step's last event of a kind; a capture taken again in the step logs its own."""
+    """The step's last event of a kind, because a capture taken again in the step logs its own."""
     found = [event for event in result.events(kind) if int(event.fields[0]) == step]
     return found[-1] if found else None
 
@@ -164,8 +164,8 @@ def step_of(result, action):
     return found[0]
 
 
-def lost_samples(result, ant, sample):
-    """Input samples of the antenna lost in its pipeline by the last path reset before input sample sample.
+def lost_samples(result, ant, before):
+    """Input samples of the antenna lost in its pipeline by its last path reset before input sample before.
 
     DAC beats and input samples both count from zero again after a path reset, so beat b then
     carries input sample b + lost - L.
@@ -176,7 +176,7 @@ def lost_samples(result, ant, sample):
         if int(event.fields[0], 16) != regs.REG_SOFT_RESET:
             continue
         value = int(event.fields[1], 16)
-        if held and not value >> ant & 1 and event.accepted[ant] <= sample:
+        if held and not value >> ant & 1 and event.accepted[ant] <= before:
             lost = event.accepted[ant] - event.dac[ant]
         held = bool(value >> ant & 1)
     return lost
@@ -322,7 +322,10 @@ def check_pending(result, hold, before):
 
 def check_wait(result, hold, end, state, updates):
     """Steps hold + 1 to end: the held antenna's flip waits in the given state with the claim, and the
-    other antennas are captured in whatever order the schedule takes them and land updates."""
+    other antennas are captured in whatever order the schedule takes them and land updates.
+
+    A step whose solve was refused through every retry lands nothing and counts no update.
+    """
     problems = []
     build = result.run.build
     waiting = result.regs(f"pending{hold}")
@@ -348,6 +351,9 @@ def check_wait(result, hold, end, state, updates):
                 if state_of(after) != STATE_LANDED:
                     problems.append(f"step {step}: antenna {ant} ADAPT_STAT 0x{after['ADAPT_STAT']:08x} after its "
                                     f"landing, state 2 without the claim expected")
+            elif after.get("ADAPT_REFUSE", 0) > last[ant].get("ADAPT_REFUSE", 0) \
+                    and after.get("ADAPT_ITER") == last[ant].get("ADAPT_ITER") and bank(after) == bank(last[ant]):
+                pass
             else:
                 problems.append(f"step {step}: antenna {ant} ADAPT_ITER {last[ant].get('ADAPT_ITER')} -> "
                                 f"{after.get('ADAPT_ITER')}, bank {bank(last[ant])} -> {bank(after)}, "
@@ -503,7 +509,7 @@ def test_idle_claim_access(hdfe_build, sim):
 
 def test_idle_disable(hdfe_build, sim):
     """Adaptation of antenna 0 switched off while its flip waits: the flip is refused and the claim ends at
-    once, without a stale count; the antenna builds again and that flip lands on a known sample."""
+    once without a stale count. The antenna builds again, and that flip lands on a known sample."""
     result = loop_run(hdfe_build, "src")
     assert result.passed, result.summary()
     first = step_of(result, FIRST_RESUME)
@@ -651,7 +657,7 @@ def test_idle_path_reset(hdfe_build, sim):
 
 def test_idle_engine_reset(hdfe_build, sim):
     """An engine reset while antenna 0's flip waits keeps the claim and the flip, which lands on the first
-    sample after the resume; the antenna built again after the path reset before it."""
+    sample after the resume. The flip comes from the antenna's build after the path reset."""
     result = loop_run(hdfe_build, "sink")
     assert result.passed, result.summary()
     hold = step_of(result, THIRD_HOLD)
