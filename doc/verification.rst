@@ -263,10 +263,11 @@ Top-level tests
        clears the iteration state and keeps the claim and the flip, and
        lands on the first sample after the resume. The testbench takes each
        hold, release and reset on the first capture or step end that fits
-       it, and the checks read the antenna of every capture from the log,
-       so a solve refused and taken again shifts the steps but fails
-       nothing. Both builds, the small one with antenna 1 beside the held
-       antenna
+       it, and the checks read the antenna of every capture from the log.
+       Every solve of the first step after the hold is refused (``ADAPT_PIVOT``
+       1.0 for that step), so its capture is taken again twice and the
+       later actions come one step later than in an undisturbed run. Both
+       builds, the small one with antenna 1 beside the held antenna
    * - ``test_path_reset_placed.py``
      - a path reset that the engine sees in the first cycle of the
        evaluation (phase 6), and one cycle before, on and after the

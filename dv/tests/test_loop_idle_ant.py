@@ -32,6 +32,12 @@ FLIP_REFUSED = 1 << (ml.IRQ_FLIP_REFUSED + HELD)
 LUTS_LEFT = {"src": 0, "sink": 2}
 OTHER_UPDATES = 2
 
+# Every solve of this step is refused by a condition check that asks for pivots as large as their
+# diagonal entries. The capture is taken again on the next antennas of the round robin, and the
+# later actions come one step later than in an undisturbed run.
+REFUSED = 1
+PIVOT_REFUSE = 0x3F80_0000
+
 # DAC beats compared around a landing or a reset, in input samples
 BEFORE = 1024
 AFTER = 2048
@@ -92,8 +98,9 @@ def plan(build, kind):
         actions += [Action("path_reset", ant=ANY_OTHER, phase=PHASE_ACCUM, at=2000), hold, Action("engine"),
                     Action("resume", steps=1)]
         steps = 3 * count + 4
-    # steps in round robin, and one round more for a build of the held antenna that does not come
-    return actions, steps + count + 1
+    # steps in round robin with the refused one, and one round more for a build of the held antenna
+    # that does not come
+    return actions, steps + 1 + count + 1
 
 
 def loop_run(build, kind):
@@ -104,8 +111,10 @@ def loop_run(build, kind):
     folder.mkdir(parents=True, exist_ok=True)
     actions, count = plan(build, kind)
     ants = [HELD] + others(build)
-    run = IdleRun(folder, build, ants, [Step() for _ in range(count)], dac_files=True, kind=kind,
-                  actions=actions)
+    steps = [Step() for _ in range(count)]
+    steps[REFUSED].pre = {"ADAPT_PIVOT": PIVOT_REFUSE}
+    steps[REFUSED + 1].pre = {"ADAPT_PIVOT": ml.DEFAULTS["ADAPT_PIVOT"]}
+    run = IdleRun(folder, build, ants, steps, dac_files=True, kind=kind, actions=actions)
     with open(folder / "lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         state = folder / "state.json"
@@ -424,6 +433,12 @@ def first_wait(result):
     problems = check_pending(result, hold, result.regs(f"start_a{HELD}"))
     if problems:
         return problems
+    captures = [int(event.fields[1]) for event in result.events("loop_cap") if int(event.fields[0]) == REFUSED]
+    retries = [event for event in result.events("loop_retry") if int(event.fields[0]) == REFUSED]
+    if hold >= REFUSED or len(retries) != result.run.retry or len(captures) != result.run.retry + 1:
+        problems.append(f"step {REFUSED}: captures of antennas {captures}, {len(retries)} taken again, every "
+                        f"solve of the step refused in the wait and the capture taken {result.run.retry} times "
+                        f"again expected")
     problems += check_wait(result, hold, resume, STATE_REQUESTED, OTHER_UPDATES)
     return problems + check_landing(result, hold, resume)
 
