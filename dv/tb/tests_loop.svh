@@ -552,7 +552,7 @@
     end
   endtask
 
-  // Actions +ACT<n> of an idle-antenna run, taken in order. A capture action waits for a
+  // actions +ACT<n> of an idle-antenna run, taken in order. A capture action waits for a
   // capture of antenna +ACT_ANT<n> (-1 any, -2 any but the held one) and is taken again on
   // a later capture when the build or phase it needs never comes. A step-end action waits
   // for +ACT_STEPS<n> step ends after the action before it and until the other antennas
