@@ -300,6 +300,19 @@ Top-level tests
        after it, in 32 rounds that move the landing against the writes. A
        beat answered OKAY is written and a refused one is not, and the
        actuator's checker sees no write to the bank it reads
+   * - ``test_meet.py``
+     - window reads placed on the start of a capture (buffer beats taken at
+       c - 2 to c + 1) and on the start of the matrix-only run that
+       processes it (matrix beats taken at r - 2 to r + 2, buffer beats
+       from r - 2 to r + 3), each beat's response, data and presentation
+       cycle; the pace of each memory alone, with a read and a write burst
+       on it and beside a burst on another memory, and one-beat writes
+       meeting a streaming read from the first meeting after ``rst_n``; an
+       overpower fire one cycle before, in the first and in the second
+       cycle of a path reset, with the fault, the interrupt bit and the
+       output kept at zero until a clear and an unmute; a ceiling and a
+       margin written during the evaluating run, which halts on the old
+       ceiling, while the next evaluation rolls back on the new margin
 
 Directed transmit-path tests
 ----------------------------

@@ -530,6 +530,7 @@ module hdfe_tb
   `include "tests_obs.svh"
   `include "tests_eng.svh"
   `include "tests_loop.svh"
+  `include "tests_meet.svh"
 
   initial begin
     string script;
@@ -545,6 +546,7 @@ module hdfe_tb
       if (!found) obs_dispatch(test, found);
       if (!found) eng_dispatch(test, found);
       if (!found) loop_dispatch(test, found);
+      if (!found) meet_dispatch(test, found);
       if (!found) fail($sformatf("no test named %s", test));
     end else begin
       fail("neither +SCRIPT nor +TEST given");

@@ -155,6 +155,10 @@ task automatic script_op(input string op, input string words[$], input longint a
       if (count < 2) fail($sformatf("script line %0d: tag_rel ANT LEAD", line_number));
       else script_tag_rel(int'(arg[0]), arg[1]);
     end
+    "apb_w_at_dac": begin
+      if (count < 4) fail($sformatf("script line %0d: apb_w_at_dac ANT BEAT ADDR DATA", line_number));
+      else script_apb_w_at_dac(int'(arg[0]), arg[1], 16'(arg[2]), 32'(arg[3]));
+    end
     "mark": begin
       string text;
       text = "";
@@ -163,7 +167,8 @@ task automatic script_op(input string op, input string words[$], input longint a
     end
     default: fail($sformatf("script line %0d: unknown operation %s", line_number, op));
   endcase
-  if (op inside {"stream", "step", "gap", "bp", "wait_acc", "wait_dac", "slot_sync", "tag_rel"} &&
+  if (op inside {"stream", "step", "gap", "bp", "wait_acc", "wait_dac", "slot_sync", "tag_rel",
+                 "apb_w_at_dac"} &&
       arg[0] >= NUM_ANT)
     fail($sformatf("script line %0d: antenna %0d beyond NUM_ANT", line_number, arg[0]));
 endtask
