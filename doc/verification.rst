@@ -312,7 +312,11 @@ Top-level tests
        cycle of a path reset, with the fault, the interrupt bit and the
        output kept at zero until a clear and an unmute; a ceiling and a
        margin written during the evaluating run, which halts on the old
-       ceiling, while the next evaluation rolls back on the new margin
+       ceiling, while the next evaluation rolls back on the new margin.
+       The matrix beat taken at r + 1 is an expected failure: it answers
+       OKAY, while a run that starts in the capture's last cycle refuses
+       it, so either the run starts or its matrix refusal begins one cycle
+       later than stated
 
 Directed transmit-path tests
 ----------------------------
