@@ -310,13 +310,14 @@ Top-level tests
        meeting a streaming read from the first meeting after ``rst_n``; an
        overpower fire one cycle before, in the first and in the second
        cycle of a path reset, with the fault, the interrupt bit and the
-       output kept at zero until a clear and an unmute; a ceiling and a
-       margin written during the evaluating run, which halts on the old
-       ceiling, while the next evaluation rolls back on the new margin.
-       The matrix beat taken at r + 1 is an expected failure: it answers
+       output kept at zero until a clear and an unmute. The matrix beat taken at r + 1 is an expected failure: it answers
        OKAY, while a run that starts in the capture's last cycle refuses
        it, so either the run starts or its matrix refusal begins one cycle
        later than stated
+   * - ``test_meet_settings.py``
+     - a ceiling and a margin written during the evaluating run, which
+       rolls back and halts on the old ceiling, while the next evaluation
+       after a re-enable rolls back on the new margin without a halt
 
 Directed transmit-path tests
 ----------------------------
