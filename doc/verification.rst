@@ -304,16 +304,17 @@ Top-level tests
      - window reads placed on the start of a capture (buffer beats taken at
        c - 2 to c + 1) and on the start of the matrix-only run that
        processes it (matrix beats taken at r - 2 to r + 2, buffer beats
-       from r - 2 to r + 3), each beat's response, data and presentation
-       cycle; the pace of each memory alone, with a read and a write burst
-       on it and beside a burst on another memory, and one-beat writes
-       meeting a streaming read from the first meeting after ``rst_n``; an
-       overpower fire one cycle before, in the first and in the second
-       cycle of a path reset, with the fault, the interrupt bit and the
-       output kept at zero until a clear and an unmute. The matrix beat taken at r + 1 is an expected failure: it answers
-       OKAY, while a run that starts in the capture's last cycle refuses
-       it, so either the run starts or its matrix refusal begins one cycle
-       later than stated
+       from r - 2 to r + 3), with each beat's response, data and
+       presentation cycle. The pace of each memory alone, with a read and a
+       write burst on it and beside a burst on another memory, and one-beat
+       writes meeting a streaming read from the first meeting after
+       ``rst_n``. An overpower fire one cycle before, in the first and in
+       the second cycle of a path reset, with the fault, the interrupt bit
+       and the output kept at zero until a clear and an unmute. The matrix
+       beat taken at r + 1 is an expected failure: it answers OKAY, while a
+       run that starts in the capture's last cycle refuses it, so either
+       the run starts or its matrix refusal begins one cycle later than
+       stated
    * - ``test_meet_settings.py``
      - a ceiling and a margin written during the evaluating run, which
        rolls back and halts on the old ceiling, while the next evaluation
