@@ -87,7 +87,7 @@ endtask
 // AR handshake in the cycle whose time count is target, if arready is high
 task automatic meet_read_at(input logic [63:0] target, input logic [23:0] addr, input int beats);
   logic [127:0] data[$];
-  logic [1:0] resp[$];
+  logic [  1:0] resp[$];
   if (time_count >= target - 64'd1) begin
     fail($sformatf("read placement at %0h is already past", target));
     return;
@@ -210,7 +210,7 @@ task automatic meet_pair(input string name, input logic [23:0] read_addr, input 
   fork
     if (read_beats > 0) begin
       logic [127:0] seen[$];
-      logic [1:0] resp[$];
+      logic [  1:0] resp[$];
       u_axi.read_raw(read_addr, read_beats, `HDFE_AXI_SIZE_FULL, `HDFE_AXI_BURST_INCR, seen, resp);
     end
     if (write_beats > 0) u_axi.write_full(write_addr, data, write_resp);
@@ -230,7 +230,7 @@ task automatic meet_writes_in_read(input string name, input logic [23:0] read_ad
   fork
     begin
       logic [127:0] seen[$];
-      logic [1:0] resp[$];
+      logic [  1:0] resp[$];
       u_axi.read_raw(read_addr, read_beats, `HDFE_AXI_SIZE_FULL, `HDFE_AXI_BURST_INCR, seen, resp);
     end
     begin
