@@ -315,10 +315,6 @@ Top-level tests
        run that starts in the capture's last cycle refuses it, so either
        the run starts or its matrix refusal begins one cycle later than
        stated
-   * - ``test_meet_settings.py``
-     - a ceiling and a margin written during the evaluating run, which
-       rolls back and halts on the old ceiling, while the next evaluation
-       after a re-enable rolls back on the new margin without a halt
 
 Directed transmit-path tests
 ----------------------------

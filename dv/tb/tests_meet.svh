@@ -23,35 +23,6 @@ initial begin
   end
 end
 
-// engine registers written while run MEET_RUN_AT (counted from 1) is in
-// progress, once ENG_STATUS bit 0 is seen set for it
-initial begin
-  string path;
-  int target;
-  int runs;
-  int delay;
-  bit busy;
-  logic [31:0] value;
-  bit err;
-  if ($value$plusargs("MEET_RUN_WRITE=%s", path)) begin
-    if (!$value$plusargs("MEET_RUN_AT=%d", target)) target = 1;
-    if (!$value$plusargs("MEET_RUN_DELAY=%d", delay)) delay = 0;
-    u_clkrst.wait_release();
-    runs = 0;
-    busy = 1'b0;
-    while (runs < target) begin
-      wait_cycles(32);
-      apb_read(`HDFE_REG_ENG_STATUS, value, err);
-      if (value[0] && !busy) runs++;
-      busy = value[0];
-    end
-    wait_cycles(delay);
-    log_event("meet_run_write", $sformatf("%0d begin", runs));
-    eng_setup(path);
-    meet_log_reg("meet_run_status", `HDFE_REG_ENG_STATUS);
-  end
-end
-
 // script op: the APB write's first access cycle is two cycles after the
 // cycle in which DAC beat index beat of ant is presented
 task automatic script_apb_w_at_dac(input int ant, input longint beat, input logic [15:0] addr,
