@@ -92,6 +92,12 @@ PNR_JOBS   ?= 3
 PNR_LIMIT  ?= 150m
 PNR_CORES  ?= 1
 PNR_LAYOUTS ?= hdfe_tx_ingress hdfe_commit_engine hdfe_obs_sched hdfe_adapt_ctrl \
+  hdfe_adapt_ctrl_mem hdfe_adapt_regs hdfe_adapt_mat hdfe_axi_window hdfe_apb_regs \
+  hdfe_lut_builder hdfe_polar_clip hdfe_hb_interp hdfe_dpd_lut_lane hdfe_dpd_mag \
+  hdfe_obs_capbuf hdfe_solver_cmac hdfe_out_trim hdfe_align_corr hdfe_ne_lane hdfe_cfr_gen
+
+# units whose netlists make gate-units checks
+GATE_UNIT_LAYOUTS ?= hdfe_tx_ingress hdfe_commit_engine hdfe_obs_sched hdfe_adapt_ctrl \
   hdfe_axi_window hdfe_dpd_lut_lane hdfe_dpd_mag
 
 pnr_unit = $(word 1,$(subst ., ,$1))
@@ -187,7 +193,7 @@ gate-engine-rtl:
 	cat $(GATE_DIR)/engine_rtl/compile_time.txt $(GATE_DIR)/engine_rtl/run_time.txt
 
 # reset from X of the unit netlists that make pnr synthesized
-gate-units: $(addprefix gate-unit-,$(PNR_LAYOUTS))
+gate-units: $(addprefix gate-unit-,$(GATE_UNIT_LAYOUTS))
 
 # Payloads are not reset, because a reset valid, start or request output
 # qualifies each of them, so they may stay unknown after reset.
