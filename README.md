@@ -295,7 +295,7 @@ cells):
 | The LUT bus port serves one request at a time, about 8 cycles a 16-byte write. | Loading is not throughput-critical. |
 | The DR-1 tests keep the bus busy through a token's flight but do not write in every single cycle. | The window refuses LUT beats at about 16 beats in 38 cycles. The formal proofs of `make formal` cover every cycle for one antenna. |
 | The formal proof of the LUT port assumes that a flip takes at least 15 cycles from its landing to the actuator, and every proof assumes that the time count never wraps. | The path from the commit engine to the actuator is hundreds of cycles long, and a 64-bit count of 368.64 MHz cycles wraps after about 1,600 years. |
-| The bank claim's end by the engine reset before the flip request is reached only by the controller's unit bench (`test_unit_adapt.py::test_adapt_claim`), and the top-level refusal of a waiting flip by a software commit on the same sample (`test_loop_dr.py::test_dr3_claim_through_flip`) does not read the claim bit. The iteration state after a flip that lands once an engine reset has cleared its iteration is not checked. | `test_loop_idle_ant.py` ends a waiting flip's claim by its landing, a path reset and a disable, and keeps it through an engine reset, in both builds. An engine reset in the held antenna's build would add a round of captures to runs that are already among the longest of `make test`. `doc/adaptation.rst` does not say whether that landing moves the antenna to state 2, and the runs read state 0. A refusal because the epoch or live bank moved is not told apart from one because a software commit landed on the same sample. |
+| The bank claim's end by the engine reset before the flip request is reached only by the controller's unit bench (`test_unit_adapt.py::test_adapt_claim`), and the top-level refusal of a waiting flip by a software commit on the same sample (`test_loop_dr.py::test_dr3_claim_through_flip`) does not read the claim bit. The iteration state after a flip that lands once an engine reset has cleared its iteration (state 0 in `doc/adaptation.rst`) is not checked by a test. | `test_loop_idle_ant.py` ends a waiting flip's claim by its landing, a path reset and a disable, and keeps it through an engine reset, in both builds. An engine reset in the held antenna's build would add a round of captures to runs that are already among the longest of `make test`. `doc/adaptation.rst` does not say whether that landing moves the antenna to state 2, and the runs read state 0. A refusal because the epoch or live bank moved is not told apart from one because a software commit landed on the same sample. |
 | An idle-antenna run has room for one round of captures more than its actions need in round robin, so a build of the held antenna that fails twice (a refused solve or a rollback) ends the run with an action not taken, and a rollback of another antenna while the flip waits fails the wait checks. | The loop at reset values has neither refusals nor rollbacks (`test_loop_targets.py`), and a capture step simulates about 330,000 cycles. Each run refuses every solve of its first step after the hold, so its captures are taken again on the next antennas and the later steps shift. |
 | A path reset's clearing of the tap idle count cannot be seen at the ports. | The path leaves reset muted, and the tap beats that follow clear the count anyway. `test_unit_obs.py::test_obs_tap_idle` checks it in the unit bench. |
 | The observation schedule grew by 781 cells (45 flip-flops) with the idle-tap counts, and its worst setup slack fell from 100.7 to 62.3 ps on a path the change did not touch. | The four 11-bit counters should need fewer cells. The cause was not found. |
