@@ -243,7 +243,7 @@ one go, so its wall time is not measured.
 | hdfe_dpd_actuator (kept hierarchy, ABC area script; 25 macros) | 501,858 | 65,812.7 | 363.3 | this release | `make synth` |
 | hdfe_align (kept hierarchy) | 293,817 | 37,300.2 | 808.7 | this release | `make synth` |
 | hdfe_cfr_stage | 125,005 | 19,466.9 | 812.9 | unchanged since its run | `make synth` |
-| hdfe_solver (7 macros) | 81,688 | 12,688.3 | 315.1 | this release | `make synth` |
+| hdfe_solver (7 macros) | 81,839 | 12,683.7 | 348.3 | this release | `make synth` |
 | hdfe_obs_capture (24 capture macros) | 62,736 | 73,860.2 | 245.7 | this release | `make synth` |
 | hdfe_tx_output | 54,507 | 7,036.7 | 56.2 | unchanged since its run | `make synth` |
 | hdfe_dpd_basis | 46,215 | 5,553.4 | 193.0 | this release | `make synth` |
@@ -252,7 +252,7 @@ one go, so its wall time is not measured.
 | hdfe_polar_clip | 28,089 | 3,466.2 | 200.3 | unchanged since its run | `make synth` |
 | hdfe_hb_interp | 14,308 | 1,896.9 | 1,319.5 | unchanged since its run | `make synth` |
 | hdfe_axi_window | 12,376 | 1,682.5 | 351.1 | this release | `make synth` |
-| hdfe_adapt_ctrl | 12,105 | 1,710.8 | 223.8 | this release | `make synth` |
+| hdfe_adapt_ctrl | 12,535 | 1,775.0 | 203.0 | this release | `make synth` |
 | hdfe_obs_sched | 7,265 | 852.9 | 62.3 | this release | `make synth` |
 | hdfe_commit_engine | 1,531 | 236.6 | 224.8 | this release | `make synth` |
 | hdfe_tx_ingress | 778 | 111.8 | 412.5 | unchanged since its run | `make synth` |
