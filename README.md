@@ -84,13 +84,13 @@ reads) must be on the machine.
 
 `make pnr` runs outside CI. It lays out each unit in `PNR_LAYOUTS` with
 the OpenROAD flow from the same `syn/config.mk` and `syn/hdfe.sdc`, three
-at a time, and `syn/pnr_sta.tcl` times each routed design at the WC and
+at a time (`PNR_JOBS`), and `syn/pnr_sta.tcl` times each routed design at the WC and
 BC corners. A layout is named by its unit, or by unit.small for the
 small-build parameters. `syn/pnr_report.py` then prints one line per
 layout and fails on a missing report, an unrouted net, a router DRC
 violation or negative setup or hold slack at either corner. `make
-gate-units` takes the synthesized netlist of each of these units out of
-reset from X in Icarus and fails when an output stays unknown, except
+gate-units` takes the synthesized netlists of the seven layouts in
+`GATE_UNIT_LAYOUTS` out of reset from X in Icarus and fails when an output stays unknown, except
 the unreset payloads that the Makefile lists with a valid or start output
 qualifying each.
 
