@@ -793,10 +793,10 @@ The five corner cases of the requirements are
      - measured
    * - lines of the shipped RTL
      - 90%
-     - 99.0% (1,411 of 1,425 points)
+     - 99.8% (1,422 of 1,425 points)
    * - branches of the shipped RTL
      - 90%
-     - 99.2% (1,533 of 1,545 points)
+     - 99.8% (1,542 of 1,545 points)
    * - cover points hit
      - every one
      - 61 of 61
@@ -805,16 +805,13 @@ The five corner cases of the requirements are
      - 24
 
 These figures come from one ``.ci/run`` on a clean clone: every unit and
-top-level test of both builds, 827 runs of 16 benches. The points that
-run left unhit were the delay and step clamps of the alignment, the
-solver's handling of a non-finite or tiny input, the block-exponent limits
-of the accumulator, a zero reciprocal in the CFR excess and one fill state
-of the ingress. Directed unit tests of these ranges were added since, and
-the figures have not been measured again with them. In the unit benches of
-the alignment, solver, accumulator, CFR stage, FP32 units and actuator,
-three lines and three branches stay unhit: two lines and a branch of
-``hdfe_align_solve.v``, a case item of ``hdfe_solver_prep.v``, a branch of
-``hdfe_ne_accum.v`` and a branch of ``hdfe_tx_ingress.v``. Three ranges of
+top-level test of both builds, 983 runs of 16 benches, with the directed
+unit tests of the alignment's delay and step clamps, the solver's
+non-finite, subnormal and tiny inputs, the accumulator's block-exponent
+limits and the CFR excess limits. Three lines and three branches stay
+unhit: two lines and a branch of
+``hdfe_align_solve.v``, a case item (one line) of ``hdfe_solver_prep.v``,
+a branch of ``hdfe_ne_accum.v`` and a branch of ``hdfe_tx_ingress.v``. Three ranges of
 ``doc/alignment.rst`` cannot be reached with its own arithmetic (the clamp
 of the first fractional lag, an inverse-gain shift above 32 and a zero W
 at a gain solve after a correlation peak), and the other points were not

@@ -198,7 +198,7 @@ flow. Their last results are listed below.
 | alignment error power without noise, through the receiver model, gains 0.25 to 1.5 | -65 dB or less (`doc/alignment.rst`) | -66.0 to -68.2 dB | `make test` (`test_eng_model.py`) |
 | condition check at reset values: captures accepted, degenerate cases refused | every one | 24 of 24 captures a build accepted, every tone, copy, collinear, empty and too-few case refused | `make test` (`test_unit_solver.py`) |
 | input-to-DAC latency across every commit kind | fixed | 443 input samples | `make test` (`test_path_commits.py`) |
-| line and branch coverage of the RTL, both builds, unit and top-level tests | 90% each | 99.0% (1,411 of 1,425 points) of lines and 99.2% (1,533 of 1,545) of branches, 24 exclusions with reasons | `make coverage` |
+| line and branch coverage of the RTL, both builds, unit and top-level tests | 90% each | 99.8% (1,422 of 1,425 points) of lines and 99.8% (1,542 of 1,545) of branches, 24 exclusions with reasons | `make coverage` |
 | cover points of the test plan | every one hit | 61 of 61 | `make coverage` |
 | formal proofs of commit and bank ownership (one antenna) and of the builder's readiness after its flip request (two antennas) | every property | 9 of 9 tasks pass, every property unbounded (k-induction at depths 6 to 12, abc pdr for the builder) | `make formal` |
 | mutants | every one killed or proved equivalent, at most two waived | 45 rows: 37 killed by a testbench check, 6 proved equivalent, 2 waived (M16, M21), no survivor left | `make mutants`, `make equiv` |
@@ -312,7 +312,7 @@ step that finished.
 | An accumulation takes 212,834 cycles in the large build against about 210,000 in the requirements. | 13 passes of 16,256 samples need 211,328 cycles before fill and hand-over. |
 | `test_eng_accum.py::test_accum_exponent` fails in the large build and is marked as an expected failure. | On the first closed-loop capture (block exponent 0, condition number 2.1e11) the FP32 Gram matrix, solved without loading, fits 1.45 dB worse than float64 on the same stream, against the 1.0 dB the test allows. The small build shows 0.63 dB. Most of the loss comes from the rounding of the power-4 and power-5 basis values. Finer basis values alone make the loss scatter between 0.3 and 34 dB over requantized copies of the capture, and a reliable fix also needs matrix entries with a mantissa of at least 28 bits, which the 64-bit matrix word cannot hold (`doc/fixed_point.rst`, Closed-loop captures). With the solver's default load the FP32 and float64 matrices give the same fit within 0.005 dB. |
 | `ADAPT_MARGIN` resets to 4.0, a wide margin for rollback. | In the four-antenna run a good update raised the error power by a factor of 1.54, so 1.25 rolls back good work and 2.0 leaves 1.1 dB of headroom. |
-| Three lines and three branches stay unhit in the unit benches of the alignment, solver, accumulator and ingress: two lines and a branch of `hdfe_align_solve.v`, a case item of `hdfe_solver_prep.v`, a branch of `hdfe_ne_accum.v` and an ingress fill state. The coverage figure above was measured before the directed unit tests of the alignment's delay and step clamps, the solver's non-finite, subnormal and tiny inputs, the block-exponent limits and the CFR excess limits were added, and has not been measured again. | Three ranges of `doc/alignment.rst` cannot be reached with its own arithmetic: the clamp of the first fractional lag (its quotient never exceeds 32,768 in magnitude), an inverse-gain shift above 32 (at most 29 with 16-bit samples) and a zero W at a gain solve after a nonzero correlation peak. The other points were not traced to a range of the specification. None is excluded, so they count against the coverage figure. |
+| Three lines and three branches stay unhit in the final `.ci/run`: two lines and a branch of `hdfe_align_solve.v`, a case item of `hdfe_solver_prep.v`, a branch of `hdfe_ne_accum.v` and an ingress fill state. | Three ranges of `doc/alignment.rst` cannot be reached with its own arithmetic: the clamp of the first fractional lag (its quotient never exceeds 32,768 in magnitude), an inverse-gain shift above 32 (at most 29 with 16-bit samples) and a zero W at a gain solve after a nonzero correlation peak. The other points were not traced to a range of the specification. None is excluded, so they count against the coverage figure. |
 | Halt reason 5 (rollback to a bank that is no longer a valid target) cannot be reached from the ports. | Only engine flips change the bank while the engine owns it, and disabling adaptation returns the iteration to idle. `test_loop_halts.py::test_bank_changed_while_disabled` checks the specified outcome instead, and its line is excluded from coverage with this reason. |
 | Matrix window reads sustain one beat every two cycles. | The matrix memory's read port is shared with the engine. |
 | The write mask of the 1R1W macro is tied high. | The PDK does not state its polarity or the read-during-write behaviour. |
