@@ -265,7 +265,7 @@ Layout by `make pnr`, at 2,712 ps, each routed design timed at the WC
 and BC corners (slack in ps, cells after layout without fill and tap
 cells). `PNR_LAYOUTS` lists 20 layouts that cover every unit, whole where
 it is under about 40,000 cells and otherwise as its repeated sub-unit or
-with fewer lanes. Three of them were routed on this release's RTL, and
+with fewer lanes. Four of them were routed on this release's RTL, and
 the AXI window, the LUT lane and the magnitude sub-unit come from the
 release before, whose RTL of those units is unchanged.
 
@@ -274,17 +274,17 @@ release before, whose RTL of those units is unchanged.
 | hdfe_tx_ingress | whole | 910 | 0 | 129.1 | 47.0% | 321.6 | 47.1 | 445.2 | 51.1 | routed, 0 DRC |
 | hdfe_commit_engine | whole | 1,703 | 0 | 260.9 | 44.8% | 162.8 | 23.8 | 374.9 | 51.9 | routed, 0 DRC |
 | hdfe_adapt_ctrl_mem (of hdfe_adapt_engine) | whole | 1,378 | 0 | 178.9 | 52.6% | 188.9 | 27.9 | 380.2 | 47.0 | routed, 0 DRC |
+| hdfe_hb_interp | whole | 13,539 | 0 | 1,907.9 | 40.4% | 943.4 | 37.2 | 1,285.4 | 51.3 | routed, 0 DRC |
 | hdfe_axi_window | whole | 14,005 | 0 | 1,891.0 | 28.2% | 221.5 | 31.9 | 393.7 | 50.3 | routed, 0 DRC, release before |
 | hdfe_dpd_lut_lane (one of the actuator's 24 LUT lanes) | sub-unit | 11,741 | 1 | 1,788.7 | 41.2% | 1,077.3 | 8.9 | 1,330.5 | 37.5 | routed, 0 DRC, release before |
 | hdfe_dpd_mag (of hdfe_dpd_basis) | sub-unit | 6,644 | 0 | 863.4 | 40.4% | 319.2 | 96.0 | 1,036.0 | 48.2 | routed, 0 DRC, release before |
 
-The other 14 layouts were stopped before they finished. The table gives
+The other 13 layouts were stopped before they finished. The table gives
 the cells after synthesis and the worst WC setup slack after the last
 step that finished.
 
 | layout | size | cells | macros | last step finished | setup WC |
 | --- | --- | --- | --- | --- | --- |
-| hdfe_hb_interp | whole | 14,308 | 0 | global route | 916.9 |
 | hdfe_obs_sched | whole | 7,265 | 0 | global route | 6.1 |
 | hdfe_out_trim (of hdfe_tx_output) | sub-unit | 16,892 | 0 | global route | 35.1 |
 | hdfe_polar_clip | whole | 28,089 | 0 | global route | 175.5 |
@@ -303,7 +303,7 @@ step that finished.
 
 | issue | reason |
 | --- | --- |
-| Layout is incomplete. Six of the 20 layouts of `make pnr` are routed clean (three on this release's RTL), 14 were stopped before detailed routing finished, and `make pnr` as a whole has not been run; it fails while a layout in `PNR_LAYOUTS` does not finish. Two layouts show negative setup slack before routing: `hdfe_adapt_regs` -210.7 ps after the clock tree on the path from `reg_addr` through the read multiplexer to `reg_rdata`, and `hdfe_apb_regs` -68.9 ps after global placement from `s_apb_pstrb` to `req_valid`. `hdfe_obs_sched` keeps 6.1 ps after global route. | The unit-level SDC leaves a path from an input port straight to an output port only 20% of the period (40% input and 40% output delay on bus ports), and the cores of the two register blocks are made large (utilization 11% and 30%) to hold their 7,390 and 2,930 pins, so their wires from the pins are long. Neither path has been fixed in the RTL yet. On this machine the 20 layouts ran at once beside the regressions on 8 cores and 23 GB, a global route of 14,000 cells took 77 minutes and a detailed route of that size over an hour, and eleven layouts were stopped to keep memory and cores for the others and for the final `.ci/run`. |
+| Layout is incomplete. Seven of the 20 layouts of `make pnr` are routed clean (four on this release's RTL), 13 were stopped before detailed routing finished, and `make pnr` as a whole has not been run; it fails while a layout in `PNR_LAYOUTS` does not finish. Two layouts show negative setup slack before routing: `hdfe_adapt_regs` -210.7 ps after the clock tree on the path from `reg_addr` through the read multiplexer to `reg_rdata`, and `hdfe_apb_regs` -68.9 ps after global placement from `s_apb_pstrb` to `req_valid`. `hdfe_obs_sched` keeps 6.1 ps after global route. | The unit-level SDC leaves a path from an input port straight to an output port only 20% of the period (40% input and 40% output delay on bus ports), and the cores of the two register blocks are made large (utilization 11% and 30%) to hold their 7,390 and 2,930 pins, so their wires from the pins are long. Neither path has been fixed in the RTL yet. On this machine the 20 layouts ran at once beside the regressions on 8 cores and 23 GB, a global route of 14,000 cells took 77 minutes and a detailed route of that size over an hour, and eleven layouts were stopped to keep memory and cores for the others and for the final `.ci/run`. |
 | The gate-level test has not run on the whole netlist of the top. `make gate` stops when Icarus runs out of memory compiling it, and `make gate-engine-rtl` runs the netlist with the adaptation engine as RTL. | `make gate-synth` finishes in 18 minutes with 1,452,962 cells. Icarus needs about 1.5 GB to read that netlist and about 6.4 KB for each cell instance it elaborates (0.75 GB for the correlator's 116,561 cells), about 11 GB in all, and its compile stopped at the 8 GiB limit. Mapping with ABC gives no smaller netlist to fall back on, because the flow's area script ran out of memory at 8.8 GB on the accumulator's basis and a plain liberty mapping of that module took 3.5 GB and doubled its cells against the generic gates. The RTL run of the testbench passes from X, and with the engine as RTL the other 569,257 cells pass it as well. The engine stays idle in the test, so its 883,705 cells have not been simulated. From cycle 1,073 the RTL leaves the DAC data unknown, traced in the RTL to the output register of the first CFR stage at cycle 1,019, where the netlist computes known values. `make gate-units` passes on the netlists of seven units. |
 | Synthesis of the alignment unit takes about 60 minutes on a loaded machine, at `make synth`'s limit for it, and the accumulator and actuator 28 to 54 minutes. | Flattened, ABC does not finish them. Kept hierarchical, the actuator is mapped with ABC's area script, which makes its lanes about 1.4 times larger. |
 | Before placement 888 pins of the accumulator (13 in each of its 68 lanes) exceed the 320 ps slew limit at 878.7 ps. | They are driven by the per-lane control registers, and the netlist is not buffered before placement. Setup slack is 1,237.0 ps with no endpoint within 10% of the period. |
