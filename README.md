@@ -202,7 +202,7 @@ flow. Their last results are listed below.
 | cover points of the test plan | every one hit | 61 of 61 | `make coverage` |
 | formal proofs of commit and bank ownership (one antenna) and of the builder's readiness after its flip request (two antennas) | every property | 9 of 9 tasks pass, every property unbounded (k-induction at depths 6 to 12, abc pdr for the builder) | `make formal` |
 | mutants | every one killed or proved equivalent, at most two waived | 45 rows: 37 killed by a testbench check, 6 proved equivalent, 2 waived (M16, M21), no survivor left | `make mutants`, `make equiv` |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores | 30 minutes and under 3 hours of CPU time | 43 min 3 s and 4.32 hours (miss, listed) | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores | 30 minutes and under 3 hours of CPU time | 71 min 12 s and 5.07 hours, with layouts on the same machine (miss, listed) | `.ci/run` |
 
 PAPR and EVM are measured at the 737.28 Msps DAC output of the large
 build, on one slot of 14 symbols, and the RTL output matches the model
@@ -219,8 +219,10 @@ every `make test` with one antenna a build (large antenna 0 with the
 first PA model, -58.8 dBc, and small antenna 1 with the second, -58.8
 dBc), so that CI stays within its time. `make papr`, `make aclr` and `make
 aclr-loop` were not run again on this release's RTL, whose changes are
-confined to the builder, the controller and the observation schedule.
-`test_loop_targets.py` passed on it in the final `.ci/run`.
+confined to the builder, the controller (claims and run settings taken at
+the start of a run), the solver's comparison with a NaN threshold and the
+observation schedule. `test_loop_targets.py` passed on it in the final
+`.ci/run`.
 
 The whole large-build top did not finish synthesis on this machine, so
 `make synth` synthesizes each unit on its own at full size (large-build
@@ -308,7 +310,7 @@ step that finished.
 | Synthesis of the alignment unit takes about 60 minutes on a loaded machine, at `make synth`'s limit for it, and the accumulator and actuator 28 to 54 minutes. | Flattened, ABC does not finish them. Kept hierarchical, the actuator is mapped with ABC's area script, which makes its lanes about 1.4 times larger. |
 | Before placement 888 pins of the accumulator (13 in each of its 68 lanes) exceed the 320 ps slew limit at 878.7 ps. | They are driven by the per-lane control registers, and the netlist is not buffered before placement. Setup slack is 1,237.0 ps with no endpoint within 10% of the period. |
 | `hdfe_align.v` has about 620 lines of logic, just past the split point. | The equivalence proof of M33 names its peak registers, and the file was left whole. |
-| `.ci/run` misses its targets of 30 minutes on 8 cores and 3 hours of CPU time, and at 4.3 hours of CPU time a 2-core machine would need over 2 hours. | On a clean clone of this release with an empty HOME on this 8-core machine, `.ci/run` took 43 min 3 s and 4.32 hours of CPU time (stage wall and CPU: lint 55 s and 55 s, test 1,632 s and 11,496 s with 728 passed, 4 skipped and 1 expected failure, elab 70 s and 88 s, coverage 20 s and 19 s, formal 48 s and 70 s, mutants 585 s and 3,413 s with 8 jobs, equiv 170 s and 408 s), while layouts ran at the lowest priority on the same machine. The release before took 49 min 42 s and 5.5 hours. The coefficient-status sweep now forks one simulation per offset after a single capture, the timed testbench models compile at -O1 and the RF loop models only the observed PA, but the two new idle-antenna runs add about 18 CPU minutes. The test stage is bound by the large-build top compile (6.6 minutes) and the longest closed-loop run after it. The mutant copies share one compiler cache, so a mutant recompiles only the C++ files whose text its fault changed, and every copy still runs Verilator on each bench of its test. M09 builds the large-build top without coverage, which nothing else in the run shares. |
+| `.ci/run` misses its targets of 30 minutes on 8 cores and 3 hours of CPU time, and at 5.1 hours of CPU time a 2-core machine would need over 2 hours. | On a clean clone of this release with an empty HOME on this 8-core machine, `.ci/run` passed in 71 min 12 s and 5.07 hours of CPU time (stage wall and CPU: setup 5 s and 3 s, lint 64 s and 61 s, test 3,273 s and 15,189 s with 810 passed and 3 expected failures, elab 73 s and 90 s, coverage 22 s and 21 s, formal 60 s and 82 s, mutants 645 s and 2,442 s with 8 jobs, equiv 130 s and 367 s). For the first 35 minutes of its test stage four to six layouts shared the machine, which stretches both wall and CPU time. The release before took 43 min 3 s and 4.32 hours. Every Verilator build now compiles through ccache, and the mutant copies share one cache (335 hits in 561 compiles), which took the mutant stage from 3,413 to 2,442 CPU seconds. The test stage grew with the idle-antenna runs, which now run in both builds with one refused and retaken solve each (about 45 CPU minutes against 18), the window meeting tests and the directed edge tests. The test stage is bound by the large-build top compile and the longest idle-antenna run after it. M09 builds the large-build top without coverage, which nothing else in the run shares. |
 | An accumulation takes 212,834 cycles in the large build against about 210,000 in the requirements. | 13 passes of 16,256 samples need 211,328 cycles before fill and hand-over. |
 | `test_eng_accum.py::test_accum_exponent` fails in the large build and is marked as an expected failure. | On the first closed-loop capture (block exponent 0, condition number 2.1e11) the FP32 Gram matrix, solved without loading, fits 1.45 dB worse than float64 on the same stream, against the 1.0 dB the test allows. The small build shows 0.63 dB. Most of the loss comes from the rounding of the power-4 and power-5 basis values. Finer basis values alone make the loss scatter between 0.3 and 34 dB over requantized copies of the capture, and a reliable fix also needs matrix entries with a mantissa of at least 28 bits, which the 64-bit matrix word cannot hold (`doc/fixed_point.rst`, Closed-loop captures). With the solver's default load the FP32 and float64 matrices give the same fit within 0.005 dB. |
 | `test_meet.py::test_matrix_read_after_run_start` fails in both builds and is marked as an expected failure. | A matrix read beat taken in the cycle after the capture's last cycle, where `doc/interface.rst` has the run started and `ENG_STATUS` bit 0 set, answers OKAY with the data from before the run, and the beat one cycle later is refused. The ports do not show whether the run starts one cycle later than specified or only the matrix refusal lags, so the specification or the RTL is still to be corrected. No data is torn, because the run writes the matrix only from its accumulation on. |
