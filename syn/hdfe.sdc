@@ -47,3 +47,21 @@ set_input_delay -max $stream_delay_max -clock clk $stream_inputs
 set_input_delay -min $bus_delay_min -clock clk $stream_inputs
 set_output_delay -max $stream_delay_max -clock clk $stream_outputs
 set_output_delay -min 0 -clock clk $stream_outputs
+
+# engine register read path
+# A read of an engine register runs in one cycle from the APB address through
+# the engine registers' read select (hdfe_adapt_regs, reg_addr to reg_rdata)
+# and the register file's response select (hdfe_apb_regs, eng_reg_rdata) into
+# the register file's response register. The address arrives at the bus
+# delay, 40% of the period. The engine registers' select gets the next 40%,
+# so the read data reaches the register file at 80%, and the last 20% covers
+# the register file's select and its register's setup. Both sides use this
+# one split, so the two unit budgets add up to the cycle of the whole path.
+# The minimum delays are those of the other ports.
+set eng_read_outputs [get_ports -quiet {reg_rdata* reg_mapped reg_wr_error}]
+set eng_read_inputs  [get_ports -quiet {eng_reg_rdata* eng_reg_mapped eng_reg_wr_error}]
+
+set_output_delay -max [expr {0.2 * $clk_period}] -clock clk $eng_read_outputs
+set_output_delay -min 0 -clock clk $eng_read_outputs
+set_input_delay -max [expr {0.8 * $clk_period}] -clock clk $eng_read_inputs
+set_input_delay -min $bus_delay_min -clock clk $eng_read_inputs
