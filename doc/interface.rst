@@ -226,7 +226,7 @@ Global registers
    * - 0x000C
      - ``TIME_LO``
      - RO
-     - 
+     - live
      - time count bits 31:0; a read also latches bits 63:32 for ``TIME_HI``
    * - 0x0010
      - ``TIME_HI``
@@ -255,36 +255,50 @@ Global registers
 
    * - bits
      - event
+     - C header
    * - 3:0
      - commit tag rejected (too close, in the past, or a time-count jump
        while armed)
+     - ``HDFE_IRQ_REJECT_LSB``
    * - 7:4
      - commit request refused because a commit was pending or in flight,
        or the request was malformed
+     - ``HDFE_IRQ_REFUSE_LSB``
    * - 11:8
      - flip refused (software flip bit while the engine owns the banks, an
        engine flip refused at once or at landing, or a pending engine flip
        dropped by a path soft reset or an owner change)
+     - ``HDFE_IRQ_FLIPREF_LSB``
    * - 15:12
      - commit landed
+     - ``HDFE_IRQ_LANDED_LSB``
    * - 19:16
      - overpower shutdown (the detector fired while the fault was clear)
+     - ``HDFE_IRQ_OVERPWR_LSB``
    * - 23:20
      - power meter snapshot taken
+     - ``HDFE_IRQ_METER_LSB``
    * - 24
      - capture done
+     - ``HDFE_IRQ_CAP_DONE``
    * - 25
      - capture discarded
+     - ``HDFE_IRQ_CAP_DISCARD``
    * - 26
      - adaptation halted on any antenna
+     - ``HDFE_IRQ_ADAPT_HALT``
    * - 27
      - matrix ready (accumulation of a capture finished)
+     - ``HDFE_IRQ_MAT_READY``
    * - 28
      - solver refused a matrix
+     - ``HDFE_IRQ_SOLVE_REF``
    * - 29
      - rollback requested
+     - ``HDFE_IRQ_ROLLBACK``
    * - 30
      - slot label lost on any antenna (see the observation chapter)
+     - ``HDFE_IRQ_LABEL_OVF``
 
 Bits for antennas beyond ``NUM_ANT`` and reserved bits (31) read zero.
 ``irq`` is high while any ``IRQ_PENDING`` bit is set. An event in the same
@@ -424,6 +438,14 @@ Antenna a's block starts at 0x1000 + 0x400 a.
 Counters are 32 bits, saturate at the top and are cleared only by the
 hardware reset. Offsets 0x15C to 0x17C, between the power meter and the
 coefficient table, answer with ``pslverr``.
+
+The hardware reset sets every register of the block to zero except the
+settings groups, ``METER_LEN`` and ``COEF_MAP``, whose reset values are
+given with them. After the reset ``COMMIT_CTRL`` and ``COMMIT_STATUS``
+therefore read zero: nothing is pending or in flight, bank 0 is active and
+software owns the LUT banks. A soft reset changes none of these
+registers except the commit state, the epoch and the ``ADAPT_STAT``
+fields named under `Adaptation engine registers`_ (see `Resets`_).
 
 Settings group
 ~~~~~~~~~~~~~~
@@ -643,6 +665,11 @@ Observation registers
      - slot k at 0x0500 + 4 k (k = 0 to 39): 13:0, bit s set when symbol
        s of that slot is downlink
 
+Every observation register reads zero after the hardware reset.
+``CAP_DONE`` and ``CAP_DISCARDS`` are 32-bit counters that saturate at the
+top. What the engine soft reset keeps is listed in the observation
+chapter.
+
 The discard reason codes are 1 epoch change, 2 antenna muted or
 ramping, 3 path stall, 4 observation gap, 5 symbol that is not downlink,
 6 soft reset and 7 slot labels lost.
@@ -811,8 +838,9 @@ The per-antenna adaptation status registers are at offsets 0x1C0 to
 0x1E0 of the antenna's block. They are read-only, reset to zero by
 ``rst_n`` and kept through the soft resets, except the iteration state,
 halt and consecutive counts of ``ADAPT_STAT``, which the engine soft reset
-clears. Offsets 0x1E4 to 0x1FC answer with ``pslverr``. Counters saturate
-at the top.
+clears, and the claim bit, which ends as given under `Adaptation engine`_.
+Offsets 0x1E4 to 0x1FC answer with ``pslverr``. Counters saturate at the
+top.
 
 .. list-table::
    :header-rows: 1
@@ -850,6 +878,78 @@ at the top.
      - ``ADAPT_STALE``
      - results dropped because the epoch or live bank had changed, and
        flips refused by the commit engine
+
+C header
+~~~~~~~~
+
+``sw/hdfe_regs.h`` is generated from ``rtl/include/hdfe_defs.vh`` by
+``sw/gen_regs.py`` (``make regs``) and is not edited by hand. A register
+named ``NAME`` in this document is ``HDFE_REG_NAME`` at its byte address
+when it is a global, observation or engine register, ``HDFE_ANT_NAME`` at
+its offset when it is in the antenna block, and ``HDFE_GRP_NAME`` as a
+word index (byte offset / 4) when it is in the settings group. The
+macros ``HDFE_ANT_ADDR``, ``HDFE_SHADOW_ADDR``, ``HDFE_ACTIVE_ADDR``,
+``HDFE_DL_PATTERN_ADDR``, ``HDFE_WIN_PULSE_ADDR`` and ``HDFE_WIN_LUT_ADDR``
+form full addresses. These registers have other names in the header:
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - C header
+   * - ``CAP_DISCARDS``
+     - ``HDFE_REG_CAP_DISCARD``
+   * - ``COMMIT_STATUS``
+     - ``HDFE_ANT_COMMIT_STAT``
+   * - ``OBS_ANT_CTRL``
+     - ``HDFE_ANT_OBS_CTRL``
+   * - ``STALL_COUNT``, ``GAP_COUNT``, ``CLIP_COUNT``
+     - ``HDFE_ANT_STALL_CNT``, ``HDFE_ANT_GAP_CNT``, ``HDFE_ANT_CLIP_CNT``
+   * - ``COEF_MAP0`` to ``COEF_MAP15``
+     - ``HDFE_ANT_COEF_MAP`` + 4 w, last word ``HDFE_ANT_COEF_LAST``
+   * - ``CCDF_THRESH0`` to ``CCDF_THRESH7``
+     - ``HDFE_ANT_CCDF_THRESH`` + 4 i
+   * - ``CCDF_COUNT0`` to ``CCDF_COUNT7``
+     - ``HDFE_ANT_CCDF_COUNT`` + 4 i
+
+Fields and codes use a prefix per register, with ``_BIT`` for a single
+bit, ``_LSB`` for the lowest bit of a field and ``_W`` for its width.
+
+.. list-table::
+   :header-rows: 1
+
+   * - prefix
+     - contents
+   * - ``HDFE_DEF_``
+     - reset values, ``HDFE_DEF_CFR_THRESH`` and ``HDFE_DEF_CFR_CTRL`` for
+       both stages, ``_LARGE`` and ``_SMALL`` for the default coefficient
+       set
+   * - ``HDFE_KEEP_``
+     - stored bits of each settings group register
+   * - ``HDFE_CFR_``, ``HDFE_DPD_``, ``HDFE_OUT_``, ``HDFE_OVP_``
+     - settings group fields
+   * - ``HDFE_IRQ_``
+     - ``IRQ_STATUS`` bits, see the table of its bits
+   * - ``HDFE_CC_``, ``HDFE_CS_``, ``HDFE_MODE_``
+     - ``COMMIT_CTRL`` and ``COMMIT_STATUS`` fields, commit modes
+   * - ``HDFE_OBS_``, ``HDFE_OBS_ST_``, ``HDFE_REASON_``
+     - ``OBS_CTRL`` and ``OBS_ANT_CTRL`` fields, ``OBS_STATUS`` bit 6,
+       discard reasons
+   * - ``HDFE_METER_``
+     - ``METER_STATUS`` bits
+   * - ``HDFE_ES_``, ``HDFE_PHASE_``, ``HDFE_SOLVE_``
+     - ``ENG_STATUS`` fields, phase codes and solver refusal reasons
+   * - ``HDFE_AS_``, ``HDFE_ITER_``, ``HDFE_HALT_``
+     - ``ADAPT_STAT`` fields, iteration states and halt reasons
+   * - ``HDFE_LIM_``
+     - ``ADAPT_LIMITS`` fields
+   * - ``HDFE_COEF_``
+     - ``COEF_MAP`` byte fields and the coefficient status word
+   * - ``HDFE_WIN_``
+     - byte addresses of the memory window
+
+The other definitions in the header are widths and constants of the
+design and are not part of the register map.
 
 Commits
 -------
