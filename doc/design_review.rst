@@ -29,7 +29,7 @@ severity, the fix now in the design, and the test or run that covers it.
        flip of that antenna is in flight. A pulse bank is writable only
        when neither the active group nor the stage's working copy selects
        it and no generator reads it.
-     - ``test_path_dr.py::test_dr1_bank_writes_refused_in_flight``, ``test_dir_commit.py::test_dir_bank_writes_refused_in_flight``, bank refusals in ``test_unit_cfr.py`` and ``test_unit_dpd.py``, the ``pulse``, ``lut`` and ``lut_write`` tasks of ``make formal`` (every cycle, one antenna). The bus writes hold the write channel busy through the flight, at 14 points or about 16 beats in 38 cycles, not in literally every cycle.
+     - ``test_path_dr.py::test_dr1_bank_writes_refused_in_flight``, ``test_dir_commit.py::test_dir_bank_writes_refused_in_flight``, bank refusals in ``test_unit_cfr.py::test_bank_swap_and_bus`` and ``test_unit_dpd.py::test_dpd``, the ``pulse``, ``lut`` and ``lut_write`` tasks of ``own.sby`` in ``make formal`` (every cycle, one antenna). The bus writes hold the write channel busy through the flight, at 14 points or about 16 beats in 38 cycles, not in literally every cycle.
    * - DR-2
      - A flip lands shortly after a symbol start. The capture starts on that
        symbol, records the new bank and epoch, and then stores samples that
@@ -49,7 +49,7 @@ severity, the fix now in the design, and the test or run that covers it.
        its flip passes the actuator or is refused (see DR-18 for where the
        claim is kept). Engine flips carry the expected epoch and bank and
        are refused at landing when either has changed.
-     - ``test_unit_commit.py`` (engine flip refusals on epoch and bank changes), ``test_unit_adapt.py::test_adapt_claim`` (claim held until the flip lands and the actuator shows the bank, or the flip is refused), ``test_unit_builder.py::test_builder_claim``, ``test_loop_dr.py::test_dr3_claim_through_flip``
+     - ``test_unit_commit.py::test_commit_engine`` (engine flip refusals on epoch and bank changes), ``test_unit_adapt.py::test_adapt_claim`` (claim held until the flip lands and the actuator shows the bank, or the flip is refused), ``test_unit_builder.py::test_builder_claim``, ``test_loop_dr.py::test_dr3_claim_through_flip``
    * - DR-4
      - A path soft reset while a commit is in flight either leaves the
        engine waiting for a token that never comes, or leaves working
@@ -59,7 +59,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - The path reset keeps the active group, clears pending and in-flight
        state, increments the epoch, and the first sample after release
        carries a forced token and flip that reload every working copy.
-     - ``test_path_dr.py::test_dr4_soft_reset_in_flight`` (seven phases), ``test_path_reset_placed.py`` (reset placed in the evaluation phase and one cycle before, on and after the flip request), ``test_eng_coef_status.py`` (engine and path reset on every cycle of the coefficient writes), ``test_dir_reset.py::test_dir_reset_during_commit`` (four phases), ``test_unit_commit.py``, ``test_eng_abort.py::test_abort_phases`` (path soft reset in alignment and accumulation), ``test_loop_dr.py::test_dr4_path_reset_mid_iteration``
+     - ``test_path_dr.py::test_dr4_soft_reset_in_flight`` (seven phases), ``test_path_reset_placed.py::test_path_reset_in_evaluation`` and ``test_path_reset_placed.py::test_path_reset_on_flip`` (reset placed in the evaluation phase and one cycle before, on and after the flip request), ``test_eng_coef_status.py::test_coef_region_after_abort`` (engine and path reset on every cycle of the coefficient writes), ``test_dir_reset.py::test_dir_reset_during_commit`` (four phases), ``test_unit_commit.py::test_commit_engine``, ``test_eng_abort.py::test_abort_phases`` (path soft reset in alignment and accumulation), ``test_loop_dr.py::test_dr4_path_reset_mid_iteration``
    * - DR-5
      - A tag is armed and the timing unit then steps the time count past
        it or back to zero. The commit lands mid-symbol without a flag, or
@@ -67,7 +67,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - medium
      - Any time-count step other than +1 while a tag is armed rejects the
        tag with the reject flag.
-     - ``test_ctrl_commit.py::test_commit`` (tag at the lead and one inside it, forward and backward jumps, hold), ``test_unit_commit.py``, the ``commit`` task of ``make formal``
+     - ``test_ctrl_commit.py::test_commit`` (tag at the lead and one inside it, forward and backward jumps, hold), ``test_unit_commit.py::test_commit_engine``, the ``prove`` task of ``commit.sby`` in ``make formal``
    * - DR-6
      - The engine flips to bank B while the shadow group still selects A.
        The next software commit of a trim value copies the whole group and
@@ -84,7 +84,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - The LUT banks belong to software while adaptation is disabled and
        to the engine while it is enabled. The other writer gets SLVERR or
        is not started.
-     - SLVERR on LUT writes while the engine owns the banks in ``test_ctrl_axi.py``, builder writes refused unless the engine owns the banks in ``test_unit_builder.py::test_builder_real_port`` and ``hdfe_lut_builder_check``, adaptation disabled in mid-run in ``test_eng_abort.py::test_abort_phases`` and ``test_loop_dr.py::test_dr7_tables_during_processing``
+     - SLVERR on LUT writes while the engine owns the banks in ``test_ctrl_axi.py::test_window`` (``ctrl_lut_owner``), builder writes refused unless the engine owns the banks in ``test_unit_builder.py::test_builder_real_port`` and ``hdfe_lut_builder_check``, adaptation disabled in mid-run in ``test_eng_abort.py::test_abort_phases`` and ``test_loop_dr.py::test_dr7_tables_during_processing``
    * - DR-8
      - Fifteen 8 x 8 accumulator tiles waste lanes on the diagonal and need
        about 247,000 cycles against about 210,000 allowed.
@@ -92,14 +92,14 @@ severity, the fix now in the design, and the test or run that covers it.
      - Ten off-diagonal passes and three passes of packed diagonal
        triangles with per-lane operand tables: 13 passes, about 214,000
        cycles.
-     - ``test_unit_accum.py::test_cycles`` (exact cycle formula in both builds), ``test_eng_accum.py::test_accum_exponent`` (``ENG_PASSES`` 13 and ``ENG_ACC_CYC`` 212,834 in the large build, 10 and 163,401 in the small build)
+     - ``test_unit_accum.py::test_cycles`` (pass count and exact cycle formula in both builds). At the top level ``test_eng_accum.py::test_accum_exponent`` checks ``ENG_ACC_CYC`` between 16,256 cycles a pass and the budget and prints ``ENG_PASSES`` without checking it (13 passes and 212,834 cycles in the large build, 10 and 163,401 in the small build). In the large build that test is an expected failure because of its fit loss, so its DR-8 check does not gate there.
    * - DR-9
      - The CFR delay line holds two samples in a 64-bit word, so the three
        sideband bits of each sample do not fit.
      - medium
      - The sideband bits run in a flop delay line of the same length
        beside the RAM.
-     - ``test_path_dr.py::test_dr9_commits_under_random_stalls``, sideband alignment under stalls in ``test_unit_cfr.py``
+     - ``test_path_dr.py::test_dr9_commits_under_random_stalls``, sideband alignment under stalls in ``test_unit_cfr.py::test_delay_when_disabled`` and ``test_unit_cfr.py::test_bank_swap_and_bus``
    * - DR-10
      - A stage loads its settings when the token enters it but uses the
        CFR threshold again many cycles later. A peak detected under the old
@@ -127,7 +127,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - high
      - The engine becomes owner only when no software commit carrying a
        flip is pending or in flight.
-     - ``test_ctrl_commit.py::test_commit``, ``test_unit_commit.py``, ``hdfe_commit_check``, the ``commit`` task of ``make formal`` (owner changes)
+     - ``test_ctrl_commit.py::test_commit``, ``test_unit_commit.py::test_commit_engine``, ``hdfe_commit_check``, the ``prove`` task of ``commit.sby`` in ``make formal`` (owner changes)
    * - DR-13
      - A pending software commit blocks a rollback flip, and when it lands
        it changes the epoch so that the rollback is refused as stale and the
@@ -137,7 +137,7 @@ severity, the fix now in the design, and the test or run that covers it.
        while a software commit is pending. Retrying a refused rollback with
        the current epoch and protecting the previous bank belong to the
        adaptation controller.
-     - ``test_unit_commit.py`` (engine flip landing while a software commit is pending), ``test_unit_adapt.py::test_adapt_iteration`` (rollback retried with the current epoch), ``test_loop_dr.py::test_dr13_rollback_blocked_by_commit``
+     - ``test_unit_commit.py::test_commit_engine`` (engine flip landing while a software commit is pending), ``test_unit_adapt.py::test_adapt_iteration`` (rollback retried with the current epoch), ``test_loop_dr.py::test_dr13_rollback_blocked_by_commit``
    * - DR-14
      - After diagonal loading, the pivot test cannot tell a rank-one capture
        (a constant-envelope tone) from a good one, so coefficients fitted
@@ -159,7 +159,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - The counter is aligned to a software-given time count of a pattern
        slot 0, keeps its alignment through the engine reset, and captures
        are blocked until it is aligned.
-     - ``test_obs_top.py::test_tdd_alignment`` (reset and engine reset in slot 2 of D D D S U), ``test_unit_obs.py``
+     - ``test_obs_top.py::test_tdd_alignment`` (reset and engine reset in slot 2 of D D D S U), ``test_unit_obs.py::test_obs``
    * - DR-16
      - A bus write to the idle LUT bank is taken in the same cycle as a
        software commit request with a flip. The flip lands while the port
@@ -171,7 +171,7 @@ severity, the fix now in the design, and the test or run that covers it.
        it writes anything, and refuses the write when a flip is pending.
        While it writes, a software flip request is refused and an engine
        flip does not land.
-     - the ``lut_write`` task of ``make formal``, ``test_dir_lut_port.py::test_dir_flip_write_reset``, ``hdfe_commit_rules_check``
+     - the ``lut_write`` task of ``own.sby`` in ``make formal``, ``test_dir_lut_port.py::test_dir_flip_write_reset``, ``hdfe_commit_rules_check``
    * - DR-17
      - Slot strobes closer than the depth of the label queue overflow it,
        and later symbols are given the wrong slot, so uplink symbols can be
@@ -192,7 +192,7 @@ severity, the fix now in the design, and the test or run that covers it.
        5) and ends when the flip is refused or has passed the actuator, or
        on the antenna's path reset. The builder is free for another
        antenna from the cycle of its flip request.
-     - ``test_loop_idle_ant.py`` (input stopped and DAC ``tready`` held low on antenna 0 while antennas 1 to 3 land two updates each, landing on the first accepted sample checked against the model, bus write and software flip during the wait, path reset during the wait), ``test_unit_adapt.py::test_adapt_claim``, ``test_unit_builder.py::test_builder_next_start``, the ``builder`` tasks of ``make formal`` and ``hdfe_builder_ready_check``
+     - ``test_loop_idle_ant.py::test_idle_input`` and ``test_loop_idle_ant.py::test_idle_dac`` (input stopped and DAC ``tready`` held low on antenna 0 while the other antennas land two updates each, landing on the first accepted sample checked against the model), ``test_loop_idle_ant.py::test_idle_claim_access`` (bus write and software flip during the wait), ``test_loop_idle_ant.py::test_idle_path_reset`` (path reset during the wait), ``test_unit_adapt.py::test_adapt_claim``, ``test_unit_builder.py::test_builder_next_start``, the ``ready`` and ``release`` tasks of ``builder.sby`` in ``make formal`` and ``hdfe_builder_ready_check``
    * - DR-19
      - The observation schedule arms on an antenna whose input has stopped
        and waits for a symbol start that never comes, so no other antenna
@@ -201,4 +201,4 @@ severity, the fix now in the design, and the test or run that covers it.
      - An antenna whose capture tap has made no beat for 1,024 cycles is
        not eligible, so the schedule gives it up and goes on with the
        others. It is eligible again after its next tap beat.
-     - ``test_obs_idle.py`` (input stopped, DAC stalled, give-up while settling, gaps of 1,023 and 1,024 cycles, path and engine reset, both builds, against a model of the schedule), ``test_unit_obs.py::test_obs_tap_idle``, ``hdfe_obs_sched_check``
+     - ``test_obs_idle.py::test_idle_tap`` (input stopped, DAC stalled, give-up while settling, gaps of 1,023 and 1,024 cycles, path and engine reset, both builds, against a model of the schedule), ``test_unit_obs.py::test_obs_tap_idle``, ``hdfe_obs_sched_check``
