@@ -131,8 +131,8 @@ the unit against a calculation written from its document.
        model accepted bit for bit at the reset values, the tone, copied
        function, empty capture and too few terms still refused at those
        values, and the stored captures equal to what the loop model gives.
-       A NaN ``ADAPT_MIN_E`` is an expected failure: the solver refuses
-       with reason 2, although both FP32 comparisons with it are false
+       A NaN ``ADAPT_MIN_E`` refuses nothing, because both FP32
+       comparisons with it are false
    * - LUT builder
      - ``dv/tests/test_unit_builder.py``: random coefficient sets bit for
        bit against a NumPy FP32 evaluation, identity, saturation and
@@ -232,8 +232,9 @@ Top-level tests
      - every matrix word bit for bit against the model on two captures
        with different block exponents, the fit solved from each matrix
        within 1.0 dB of float64, capture buffer and matrix window refused
-       during processing and answered after it, and the pass and cycle
-       registers (DR-8). The large build is an expected failure: there the
+       during processing and answered after it, and ``ENG_ACC_CYC`` and
+       ``ENG_MAT_CYC`` within their budgets (DR-8, ``ENG_PASSES`` is only
+       printed). The large build is an expected failure: there the
        matrix at block exponent 0 solves 1.45 dB worse than float64 with
        the current alignment, above the 1.0 dB that the test allows
    * - ``test_eng_abort.py``
