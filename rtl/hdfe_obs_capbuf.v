@@ -1,6 +1,8 @@
 `include "hdfe_defs.vh"
 
-module hdfe_obs_capbuf (
+module hdfe_obs_capbuf #(
+    parameter integer MACROS = `HDFE_CAP_SAMPLES / 8 / `HDFE_CAP_MACRO_WORDS
+) (
     input  wire                           clk,
     input  wire                           hw_rst_n,
     input  wire                           bus_block,
@@ -28,7 +30,6 @@ module hdfe_obs_capbuf (
 );
 
   localparam SIGNALS = 3;
-  localparam MACROS = `HDFE_CAP_SAMPLES / 8 / `HDFE_CAP_MACRO_WORDS;
   localparam RAMS = SIGNALS * MACROS;
   localparam ROW_W = 8;
   localparam MACRO_W = 3;
@@ -128,12 +129,15 @@ module hdfe_obs_capbuf (
   // word read by the bus
   wire    [WORD_W-1:0] ram_rdata[0:RAMS-1];
   reg     [WORD_W-1:0] bus_word;
-  integer              ram;
+  integer              bus_sig;
+  integer              bus_mac;
 
   always @(*) begin
     bus_word = {WORD_W{1'b0}};
-    for (ram = 0; ram < RAMS; ram = ram + 1)
-    if ({p2_signal_reg, p2_macro_reg} == ram[MACRO_W+1:0]) bus_word = ram_rdata[ram];
+    for (bus_sig = 0; bus_sig < SIGNALS; bus_sig = bus_sig + 1)
+    for (bus_mac = 0; bus_mac < MACROS; bus_mac = bus_mac + 1)
+    if (p2_signal_reg == bus_sig[1:0] && p2_macro_reg == bus_mac[MACRO_W-1:0])
+      bus_word = ram_rdata[bus_sig*MACROS+bus_mac];
   end
 
   // merge a half word into the old word

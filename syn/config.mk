@@ -18,8 +18,10 @@ HDFE_UNIT_SIZES := $(foreach size,$(HDFE_SIZES),$(if $(shell grep -lE \
 # parameters set by the instance in hdfe_top
 HDFE_PARAMS_hdfe_axi_window := ID_W 4 MAT_TARGET 1
 
-# the correlator is laid out with 2 of its 16 lanes
+# the correlator is laid out with 2 of its 16 lanes, and the capture buffer
+# with 2 of the 8 macros of each signal
 HDFE_PARAMS_hdfe_align_corr := LANES 2
+HDFE_PARAMS_hdfe_obs_capbuf := MACROS 2
 
 export PLATFORM         = asap7
 export DESIGN_NAME      = $(HDFE_UNIT)
