@@ -174,16 +174,17 @@ Msps side these ride on the earlier sample of a pair.
 Registers
 ---------
 
-The register file is 32 bits wide on a 16-bit byte address. Accesses to
-an address that is not listed, to an antenna block beyond ``NUM_ANT``,
-writes to read-only registers and refused writes complete with
-``pslverr`` high and change nothing. ``pstrb`` selects the bytes written.
-A write with ``pstrb`` zero changes nothing and starts nothing (no
-commit request, cancel, W1C clear or single-shot capture). It completes
-without error at every listed address, also where the register is
-read-only or a write with bytes selected would be refused, and answers
-``pslverr`` at an address that is not listed or lies in an antenna block
-beyond ``NUM_ANT``. ``pprot`` is ignored.
+The register file is 32 bits wide on a 16-bit byte address. Address bits
+1:0 are ignored, so an access with them nonzero acts on the word at the
+address with them cleared. Accesses to an address that is not listed, to
+an antenna block beyond ``NUM_ANT``, writes to read-only registers and
+refused writes complete with ``pslverr`` high and change nothing.
+``pstrb`` selects the bytes written. A write with ``pstrb`` zero changes
+nothing and starts nothing (no commit request, cancel, W1C clear or
+single-shot capture). It completes without error at every listed address,
+also where the register is read-only or a write with bytes selected would
+be refused, and answers ``pslverr`` at an address that is not listed or
+lies in an antenna block beyond ``NUM_ANT``. ``pprot`` is ignored.
 
 Every access takes exactly one wait state. In the first cycle of the
 access phase ``pready`` is low and the access acts: a write takes effect,
@@ -221,8 +222,12 @@ Global registers
      - 0
      - bit a holds antenna a's transmit path in reset, bit 8 holds the
        observation and adaptation engine in reset, for as long as the bit
-       is one. Bits for antennas beyond ``NUM_ANT`` and the other bits
-       read zero.
+       is one. A reset holds from the second cycle after the APB write that
+       sets its bit up to and including the first cycle after the write
+       that clears it. ``s_axis_tx_tready`` of a released path and
+       ``s_axis_obs_tready`` of a released engine rise in the third cycle
+       after the write that clears the bit. Bits for antennas beyond
+       ``NUM_ANT`` and the other bits read zero.
    * - 0x000C
      - ``TIME_LO``
      - RO
@@ -301,8 +306,15 @@ Global registers
      - ``HDFE_IRQ_LABEL_OVF``
 
 Bits for antennas beyond ``NUM_ANT`` and reserved bits (31) read zero.
-``irq`` is high while any ``IRQ_PENDING`` bit is set. An event in the same
-cycle as a write of one to its bit leaves the bit set.
+An event sets its bit in the clock edge at the end of the cycle in which
+it happens, and an event in the same cycle as a write of one to its bit
+leaves the bit set. ``irq`` is high exactly in the cycles in which
+``IRQ_PENDING`` reads nonzero. It changes in the same clock edge as the
+``IRQ_STATUS`` or ``IRQ_ENABLE`` bit that causes the change, so an enabled
+event raises it in the cycle after the event, and a write that clears the
+last pending bit lowers it in the cycle after the write. An ``IRQ_ENABLE``
+write in the cycle of an event acts in the same edge as the event: ``irq``
+rises in the next cycle if the written enable of the event's bit is one.
 
 Per-antenna registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -686,6 +698,14 @@ same edge as ``IRQ_STATUS`` bit 30. It is cleared by the hardware reset
 and by writing one to ``OBS_CTRL`` bit 3. A loss in the cycle of that
 write leaves the bit set. The engine soft reset does not clear it.
 
+A single-shot request is taken in the cycle after the ``OBS_CTRL`` write
+and stays pending until a capture finishes. The last cycle of a capture
+that finishes is the last cycle in which ``OBS_STATUS`` bit 0 reads one,
+and bit 1 reads one from the next cycle. The capture clears a request
+taken before its last cycle. A request taken in the last cycle or later
+stays pending, so a write in the cycle before the last cycle of a
+capture, or in the last cycle, asks for another capture.
+
 Adaptation engine registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -963,6 +983,10 @@ and lands on one accepted sample:
 * mode 1 (symbol) on the next sample accepted with ``tuser`` set,
 * mode 2 (sample) on the next accepted sample.
 
+``COMMIT_STATUS`` bit 0 reads one from the arming cycle, and a sample
+accepted in that cycle can take the commit (in mode 1 if its ``tuser`` is
+set). A sample accepted in the cycle of the APB write cannot.
+
 A sample is accepted in a cycle where ``tvalid`` and ``tready`` are both
 high. When a commit lands, the shadow group is copied into the active
 group in that cycle, the sample carries the token, ``EPOCH`` increments
@@ -975,6 +999,17 @@ already inside the stage (the CFR threshold and pulse bank of a detected
 peak, for example) is carried with that sample. A software commit is
 pending from the request until it lands and in flight from its landing
 until its token leaves the output stage.
+
+The token leaves the output stage in the cycle in which the DAC beat that
+carries its sample enters the egress buffer, and this exit cycle still
+counts as in flight. ``COMMIT_STATUS`` bit 1 reads zero from the next
+cycle. A request, a write to the shadow group, ``TAG_LO`` or ``TAG_HI``,
+or a write of one to ``OVP_STATUS`` bit 0 in the exit cycle is refused as
+in any other cycle of the flight. The beat is presented at
+``m_axis_dac_tdata`` in the cycle after the exit cycle when every earlier
+beat has been taken by the end of the exit cycle, which is the case while
+``m_axis_dac_tready`` has been high in every cycle since the path reset.
+An engine flip in flight (``COMMIT_STATUS`` bit 3) ends in the same way.
 
 The tag must be at least ``HDFE_TAG_LEAD`` (4) cycles ahead of the time
 count in the cycle of the APB write: a tag equal to the time count
@@ -1015,9 +1050,11 @@ the reasons of the refused bit sets both bits in the same cycle.
 
 The adaptation engine has its own request slot per antenna, so an engine
 flip can be pending or land while a software commit is pending. An engine
-flip carries the epoch and the live bank it expects. It lands on the next
-accepted sample, and it is refused at landing, with the flip-refused bit
-set and nothing changed, if the epoch or the live bank differ from what it
+flip carries the epoch and the live bank it expects. It is pending
+(``COMMIT_STATUS`` bit 2) from the cycle after the engine requests it and
+meets the first sample accepted from that cycle on. It lands on that
+sample, and it is refused at landing, with the flip-refused bit set and
+nothing changed, if the epoch or the live bank differ from what it
 carries, if a software commit lands on the same sample, or if the
 antenna's LUT port holds a write. An engine flip
 request is refused at once while software owns the banks or while the
@@ -1041,11 +1078,18 @@ to its last write, so in normal operation an engine flip never meets a
 write.
 
 The owner changes as follows. ``ADAPT_CTRL`` bit 0 is the request. The
-engine becomes owner when the bit is one, no software commit carrying a
-flip is pending or in flight, and the engine is between iterations.
-Software becomes owner when the bit is zero and no engine flip is in
-flight; a pending engine flip is then dropped as refused and a running
-iteration is aborted.
+engine takes the banks at the end of a cycle in which the bit reads one,
+no software commit carrying a flip is pending or in flight
+(``COMMIT_STATUS`` bit 6 clear), no software request with ``FLIP`` is
+taken, and no processing run of the antenna is in progress (``ENG_STATUS``
+bit 0 clear, or bits 5:4 naming another antenna). Software takes them back
+at the end of a cycle in which the bit reads zero and no engine flip is in
+flight (``COMMIT_STATUS`` bit 3 clear), and a pending engine flip is then
+dropped as refused. ``COMMIT_STATUS`` bit 5 shows the new owner from the
+next cycle. The bit reads the value of an ``ADAPT_CTRL`` write from the
+cycle after the write, so bit 5 changes in the second cycle after the
+write at the earliest. A running iteration is aborted as soon as the bit
+reads zero.
 
 Adaptation engine
 ~~~~~~~~~~~~~~~~~
@@ -1115,15 +1159,25 @@ Power meter and CCDF counters
 The meter cuts the DAC samples of the antenna into windows that follow
 each other without a gap. Window 0 starts at sample 0 after the path
 reset. Each window is N samples long, N being ``METER_LEN`` (values 0 and
-1 act as 2) read when the window starts: in the last cycle of the path
-reset for window 0, and for a later window in the cycle in which the last
-sample of the window before it reaches the meter. Over a window the meter
-forms the sum of p(n), the largest p(n) and, for each of the eight CCDF
+1 act as 2) as it reads in the cycle in which the window starts. For
+window 0 that is the last cycle of the path reset, and a later window
+starts in the cycle in which the window before it ends, the cycle in which
+that window's snapshot is taken or dropped. Over a window the meter forms
+the sum of p(n), the largest p(n) and, for each of the eight CCDF
 counters, the number of samples with p(n) at or above ``CCDF_THRESHi``.
-A threshold is read in the cycle in which the sample reaches the
-comparators, so a window in which a threshold is changed counts with both
-values. The sum is 64 bits and cannot overflow. The counters saturate at
+The sum is 64 bits and cannot overflow. The counters saturate at
 2\ :sup:`32` - 1.
+
+The meter steps once in every advance of the path. A sample is compared
+with the thresholds in the second advance after the advance in which its
+beat enters the egress buffer, against ``CCDF_THRESHi`` as it reads in
+that cycle, and a window ends in the third advance after the advance in
+which its last beat enters the egress buffer. With the path advancing
+every cycle and ``m_axis_dac_tready`` high since the path reset, the
+samples of the beats presented at ``m_axis_dac_tdata`` from the cycle of a
+``CCDF_THRESH`` write on are counted against the new value and those
+presented before it against the old one, and a window whose last sample is
+presented in cycle P ends in cycle P + 2.
 
 At the end of a window the meter takes a snapshot into ``METER_WINDOW``
 (N), ``POWER_SUM``, ``POWER_PEAK`` and ``CCDF_COUNT0`` to
@@ -1187,6 +1241,24 @@ memory's answer. The beat count of a write burst comes from ``awlen``,
 and ``wlast`` is not checked. The low four address bits are ignored, and
 read data of a beat that answers with an error is undefined.
 
+Each channel serves one burst at a time, in the order in which it took the
+addresses, and answers in that order whatever the IDs, which are returned
+unchanged. The beats of a read burst are never interleaved with those of
+another burst, and write responses come in the order of the write
+addresses. Besides the burst in service a channel holds one address, and
+``arready`` or ``awready`` is high while that hold is empty. An address is
+therefore taken at most every second cycle, and the next one waits until
+the last beat of the burst in service has been issued. A channel issues
+one beat a cycle at most, a write beat in the cycle in which its data is
+taken. Up to eight issued beats of a channel can wait to be answered on R
+or B, so with one-beat bursts and the R or B channel held by the master a
+channel takes up to eleven addresses: the one presented on R or B, eight
+issued, the one in service and the one held. Write data is taken only for
+the burst in service, so ``wready`` stays low for data that comes before
+its address. ``wready`` can rise in the second cycle after the address
+handshake when no burst is in service, and in the cycle after the last
+beat of the burst before when the address is already held.
+
 Each channel passes at most one beat a cycle, and beats of the two
 channels to different memories pass in the same cycle. The capture
 buffer, the pulse banks of one antenna, the LUT banks of one antenna, and
@@ -1241,7 +1313,7 @@ Ownership decides the remaining responses:
      - read
      - write
    * - LUT bank
-     - always, from the mirror
+     - only while the antenna's path is out of soft reset, from the mirror
      - only while software owns the banks, only to the bank that neither
        the active bank select nor the actuator selects, and only while no
        token of the antenna is in flight and no software flip is pending
@@ -1268,7 +1340,12 @@ completes with OKAY even if the path is reset, the owner changes or a
 commit without a flip lands meanwhile, because no flip can land until its
 last word and the bank it writes stays idle. While an antenna's
 path is in soft reset its LUT and pulse banks answer SLVERR, and while
-the engine is in soft reset the capture buffer answers SLVERR. Where a
+the engine is in soft reset the capture buffer answers SLVERR. The engine
+soft reset ends a run in its first cycle, so from its second cycle
+``ENG_STATUS`` bit 0 reads zero and the matrix memory answers reads with
+OKAY as at any time without a run. The matrix entries and coefficients
+keep their contents, and a beat that the memory takes in the first cycle
+of the reset or later reads the coefficient status word as zero. Where a
 read and a write meet on one address the order is free, per 32-bit word:
 the read returns the old or the new word. Software that needs the new
 word waits for the write response.
@@ -1383,6 +1460,21 @@ Where requests meet
    * - engine flip request in the cycle the engine hands the banks to
        software (``ADAPT_CTRL`` bit 0 cleared)
      - the request is refused at once (flip-refused bit)
+   * - pending engine flip and a sample accepted in the cycle the engine
+       hands the banks to software
+     - the flip is refused (flip-refused bit) and nothing lands. A flip
+       that meets a sample in an earlier cycle lands if it matches, and
+       software becomes owner after its flight ends
+   * - ``COEF_MAP`` write in the last cycle in which ``COMMIT_STATUS``
+       bit 5 shows the old owner
+     - decided by the old owner: taken when the engine is about to take
+       the banks, refused (``pslverr``) when software is about to take
+       them back
+   * - bus write to a LUT bank taken by the LUT port in the last cycle in
+       which ``COMMIT_STATUS`` bit 5 shows the old owner
+     - refused (SLVERR) in both directions, because the port checks the
+       owner when it takes the beat and again in the next cycle, and a
+       bus beat passes only if software owns the banks at both checks
    * - software request with ``FLIP`` in the cycle the engine would take
        the banks
      - the request is taken, and the engine does not become owner while
@@ -1392,6 +1484,14 @@ Where requests meet
      - the request is taken, and it is refused (flip-refused bit) on the
        first sample accepted after release, because the reset stepped the
        epoch
+   * - engine flip request while a path soft reset of the antenna holds,
+       after the first cycle of the reset
+     - the request is taken and stays pending. It meets the first sample
+       accepted after release, which carries the forced token, and lands
+       on it if the epoch and live bank it carries still hold, no software
+       commit lands on that sample and the LUT port holds no write.
+       Otherwise it is refused there (flip-refused bit). A rollback that
+       the reset refused is requested again in this way
    * - path soft reset asserted while a commit is pending or in flight
      - the commit is dropped, the active group keeps what had landed
    * - shadow write in the cycle a commit is requested
@@ -1457,8 +1557,10 @@ Where requests meet
    * - window dropped and a write of one to ``METER_STATUS`` bit 1 in one
        cycle
      - the overrun bit stays set
-   * - ``METER_LEN`` written while a window runs
-     - the running window keeps its length
+   * - ``METER_LEN`` written while a window runs or in the cycle it
+       starts
+     - the window keeps its length, and the write acts from the next
+       window
    * - ``COEF_MAP`` write in the cycle processing of the antenna starts
      - the write is taken (``ENG_STATUS`` bit 0 rises in the next cycle)
        and the run uses the new table
