@@ -152,15 +152,10 @@ gate-synth:
 # The same testbench runs on the RTL and on the netlist, and both traces of
 # every output must match. The netlist compile and run are held to
 # GATE_MEMORY like synthesis.
-gate:
+gate: gate-rtl
 	test -f $(GATE_NETLIST)
-	rm -rf $(GATE_DIR)/rtl $(GATE_DIR)/net
-	mkdir -p $(GATE_DIR)/rtl $(GATE_DIR)/net
-	iverilog -g2005 -DSYNTHESIS -DHDFE_GATE_RTL -Irtl/include -s hdfe_gate_tb $(GATE_SIZES) \
-	  -o $(GATE_DIR)/rtl/sim.vvp dv/gate/hdfe_gate_tb.v dv/gate/hdfe_gate_macros.v $(RTL_SRC)
-	cd $(GATE_DIR)/rtl && $(GATE_TIME) -o run_time.txt vvp -n sim.vvp > sim.log
-	grep -E '^(PASS|FAIL)' $(GATE_DIR)/rtl/sim.log | head -n 20
-	grep -q '^PASS' $(GATE_DIR)/rtl/sim.log
+	rm -rf $(GATE_DIR)/net
+	mkdir -p $(GATE_DIR)/net
 	ulimit -v $(GATE_MEMORY) && $(GATE_TIME) -o $(GATE_DIR)/net/compile_time.txt \
 	  iverilog -g2005 -Irtl/include -s hdfe_gate_tb $(GATE_SIZES) -o $(GATE_DIR)/net/sim.vvp \
 	  dv/gate/hdfe_gate_tb.v dv/gate/hdfe_gate_macros.v $(GATE_NETLIST) $(CELL_MODELS)
@@ -169,6 +164,28 @@ gate:
 	grep -q '^PASS' $(GATE_DIR)/net/sim.log
 	python3 dv/gate/trace_compare.py $(GATE_DIR)/rtl/trace.txt $(GATE_DIR)/net/trace.txt
 	cat $(GATE_DIR)/rtl/run_time.txt $(GATE_DIR)/net/compile_time.txt $(GATE_DIR)/net/run_time.txt
+
+# The RTL runs twice. The first run writes the trace that the netlist runs
+# are compared with. The second gives the excess registers of the CFR
+# generators a known power-up value and fails on any unknown DAC sample
+# while tvalid is high, and its trace must match the first wherever the
+# first is known.
+gate-rtl:
+	rm -rf $(GATE_DIR)/rtl $(GATE_DIR)/xcheck
+	mkdir -p $(GATE_DIR)/rtl $(GATE_DIR)/xcheck
+	iverilog -g2005 -DSYNTHESIS -DHDFE_GATE_RTL -Irtl/include -s hdfe_gate_tb $(GATE_SIZES) \
+	  -o $(GATE_DIR)/rtl/sim.vvp dv/gate/hdfe_gate_tb.v dv/gate/hdfe_gate_macros.v $(RTL_SRC)
+	cd $(GATE_DIR)/rtl && $(GATE_TIME) -o run_time.txt vvp -n sim.vvp > sim.log
+	grep -E '^(PASS|FAIL)' $(GATE_DIR)/rtl/sim.log | head -n 20
+	grep -q '^PASS' $(GATE_DIR)/rtl/sim.log
+	iverilog -g2005 -DSYNTHESIS -DHDFE_GATE_RTL -DHDFE_GATE_XCHECK -Irtl/include -s hdfe_gate_tb \
+	  $(GATE_SIZES) -o $(GATE_DIR)/xcheck/sim.vvp dv/gate/hdfe_gate_tb.v dv/gate/hdfe_gate_macros.v \
+	  $(RTL_SRC)
+	cd $(GATE_DIR)/xcheck && $(GATE_TIME) -o run_time.txt vvp -n sim.vvp > sim.log
+	grep -E '^(PASS|FAIL)' $(GATE_DIR)/xcheck/sim.log | head -n 20
+	grep -q '^PASS' $(GATE_DIR)/xcheck/sim.log
+	python3 dv/gate/trace_compare.py $(GATE_DIR)/rtl/trace.txt $(GATE_DIR)/xcheck/trace.txt \
+	  --name "known power-up run"
 
 # The netlist of the top with the adaptation engine replaced by its RTL,
 # which fits the memory limit that the whole netlist does not. It needs the
@@ -214,7 +231,7 @@ gate-unit-%:
 mutants:
 	python3 dv/mutants/run_mutants.py
 
-.PHONY: equiv formal gate gate-engine-rtl gate-synth gate-units
+.PHONY: equiv formal gate gate-engine-rtl gate-rtl gate-synth gate-units
 equiv:
 	python3 dv/formal/equiv/run_equiv.py
 

@@ -1033,3 +1033,58 @@ RTL.
      - -33.52 dBc
      - -59.38 dBc
      - 227,640
+
+Gate-level test
+---------------
+
+``dv/gate/hdfe_gate_tb.v`` runs the top at one antenna, 8 LUTs, 24
+coefficients and 4 lanes in Icarus Verilog, where every register
+without reset starts unknown. The memory macro models start at zero. The testbench reads the identification registers, writes and
+reads back pulse bank 1 of both CFR stages and then streams 3,000 samples
+at the reset settings, so both CFR stages are disabled. Every control
+output must be known from the last reset cycle on. ``make gate-rtl`` runs
+the testbench twice on the RTL, and ``make gate`` then runs it on the
+netlist of ``make gate-synth`` and compares the traces.
+
+The first RTL run writes the trace of every output that the netlist runs
+are compared with. In this run the DAC data is unknown from cycle 1,073
+on while ``m_axis_dac_tvalid`` is high. This is simulator pessimism in
+``hdfe_cfr_gen``, not a read of unwritten state. The excess registers
+(``excess_i_reg`` and ``excess_q_reg``) have no reset and are loaded only
+when the generator takes a peak. An idle generator loads zero into its tap
+registers on every advance, so its four products are zero in hardware
+whatever the excess registers hold. A Verilog multiplication with one
+unknown operand bit gives an unknown result even when the other operand
+is zero. The products, the correction sum of the stage and, from its first
+live sample at cycle 1,019, the output register of the first CFR stage
+are therefore unknown in simulation. In hardware the correction sum is
+zero five advances after a path reset, long before the first live sample
+of the stage.
+
+The second RTL run is compiled with ``HDFE_GATE_XCHECK``. It gives the
+excess registers of every generator of both stages a fixed pseudo-random
+value at time zero and fails on any unknown bit of an antenna's DAC data
+while its ``tvalid`` is high. Its trace must also match the first run
+wherever the first run is known, which ``dv/gate/trace_compare.py``
+checks. An unknown from any other cause, such as a register without reset
+or an unwritten memory word reaching a valid sample, therefore fails
+``make gate-rtl``. Because the macro models start at zero, a read of an
+unwritten macro word is seen only when it changes a known value.
+
+.. list-table:: RTL runs of the gate-level testbench
+   :header-rows: 1
+
+   * - run
+     - result
+   * - first run
+     - passes, DAC data unknown on 2,755 of the 3,000 valid beats
+   * - second run
+     - passes, every valid DAC sample known, 47,200 trace digits known
+       that the first run leaves unknown
+   * - second run without the known excess registers
+     - fails on the same 2,755 beats
+   * - second run, output register of the CFR stage without reset (copy
+       of the RTL)
+     - fails on 24 beats from cycle 881
+   * - second run, macro models starting unknown
+     - passes

@@ -206,13 +206,53 @@ module hdfe_gate_tb;
     end
   end
 
-  // DAC data is compared with the RTL through the trace only, because the
-  // unreset sample pipelines and pulse bank 0 keep it unknown in both
   always @(negedge clk) begin
     if (checking && (m_axis_dac_tvalid & m_axis_dac_tready) != 0) begin
       dac_beats = dac_beats + 1;
     end
   end
+
+`ifdef HDFE_GATE_RTL
+`ifdef HDFE_GATE_XCHECK
+  // An idle CFR generator multiplies its excess register, which only a peak
+  // loads, by a zero tap. The product is zero in hardware but unknown in RTL
+  // simulation, and it reaches every DAC sample. Those registers get a known
+  // power-up value here, so that an unknown from any other cause fails.
+  genvar power_ant;
+  genvar power_gen;
+  generate
+    for (power_ant = 0; power_ant < NUM_ANT; power_ant = power_ant + 1) begin : g_power_ant
+      for (power_gen = 0; power_gen < `HDFE_CFR_GENS; power_gen = power_gen + 1) begin : g_gen
+        integer seed;
+        initial begin
+          seed = 1 + power_ant * `HDFE_CFR_GENS + power_gen;
+          u_dut.g_ant[power_ant].u_path.u_cfr1.gen_pulse[power_gen].u_gen.excess_i_reg =
+              $random(seed);
+          u_dut.g_ant[power_ant].u_path.u_cfr1.gen_pulse[power_gen].u_gen.excess_q_reg =
+              $random(seed);
+          u_dut.g_ant[power_ant].u_path.u_cfr2.gen_pulse[power_gen].u_gen.excess_i_reg =
+              $random(seed);
+          u_dut.g_ant[power_ant].u_path.u_cfr2.gen_pulse[power_gen].u_gen.excess_q_reg =
+              $random(seed);
+        end
+      end
+    end
+  endgenerate
+
+  // every valid DAC sample known
+  always @(negedge clk) begin : dac_known
+    integer ant;
+    for (ant = 0; ant < NUM_ANT; ant = ant + 1) begin
+      if (checking && m_axis_dac_tvalid[ant] === 1'b1 &&
+          ^m_axis_dac_tdata[ant*`HDFE_DAC_W+:`HDFE_DAC_W] === 1'bx) begin
+        $display("FAIL cycle %0d: DAC data of antenna %0d unknown while valid %h", cycle, ant,
+                 m_axis_dac_tdata[ant*`HDFE_DAC_W+:`HDFE_DAC_W]);
+        errors = errors + 1;
+      end
+    end
+  end
+`endif
+`endif
 
   // one INCR burst of 16-byte beats, word k of the burst holding pattern + k
   task axi_write;

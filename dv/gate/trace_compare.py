@@ -14,6 +14,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("rtl")
     parser.add_argument("netlist")
+    parser.add_argument("--name", default="netlist", help="what the second trace is called in messages")
     args = parser.parse_args()
 
     with open(args.rtl) as handle:
@@ -21,10 +22,11 @@ def main():
     with open(args.netlist) as handle:
         net_lines = handle.read().splitlines()
 
+    name = args.name
     errors = []
     resolved = 0
     if len(rtl_lines) != len(net_lines):
-        errors.append(f"{len(rtl_lines)} RTL lines against {len(net_lines)} netlist lines")
+        errors.append(f"{len(rtl_lines)} RTL lines against {len(net_lines)} {name} lines")
     for rtl_line, net_line in zip(rtl_lines, net_lines):
         rtl_fields = rtl_line.split()
         net_fields = net_line.split()
@@ -41,14 +43,14 @@ def main():
                 if rtl_digit == "x":
                     resolved += 1
                     continue
-                errors.append(f"cycle {rtl_fields[0]} field {index}: RTL {rtl} netlist {net}")
+                errors.append(f"cycle {rtl_fields[0]} field {index}: RTL {rtl} {name} {net}")
                 break
 
     for error in errors[:20]:
         print(f"FAIL {error}")
     if errors:
         sys.exit(f"{len(errors)} differences between {args.rtl} and {args.netlist}")
-    print(f"PASS {len(rtl_lines)} cycles match, {resolved} digits unknown in the RTL are known in the netlist")
+    print(f"PASS {len(rtl_lines)} cycles match, {resolved} digits unknown in the RTL are known in the {name}")
 
 
 if __name__ == "__main__":

@@ -112,7 +112,11 @@ traces of every output with `dv/gate/trace_compare.py`. A trace digit
 that the RTL leaves unknown matches any netlist value, because a Verilog
 arithmetic operator makes its whole result unknown when one operand bit
 is, while the gates compute every bit they can. Every other digit must
-match exactly, an unknown one in the netlist included.
+match exactly, an unknown one in the netlist included. The RTL half is
+`make gate-rtl`, which also runs the RTL a second time with the unreset
+excess registers of the CFR generators given known values and fails on
+any unknown DAC sample while `tvalid` is high. Those registers are the
+only cause of unknown DAC data in the first run (see `doc/verification.rst`).
 
 Because the whole netlist does not fit the memory limit in Icarus, `make
 gate-engine-rtl` runs the same test on the netlist with the adaptation
@@ -129,6 +133,7 @@ flow. Their last results are listed below.
 | `make gate-synth` | finished in 1,094 s at 3.3 GiB peak, with layouts running on the same 8 cores |
 | netlist | 1,452,962 standard cells counting every module instance (112,985 flip-flops) and 61 macros, no unknown cell, internal cell or behavioural block |
 | `make gate`, RTL | passes, 4,026 cycles with 3,000 DAC beats in 38 s |
+| `make gate-rtl`, second run | passes in 49 s with every valid DAC sample known, and its trace matches the first run's, where it knows 47,200 digits that the first run leaves unknown |
 | `make gate`, netlist | fails, Icarus ran out of its 8 GiB after 368 s and 471 s of compiling the netlist in two runs |
 | `make gate-engine-rtl` | compiled in 148 s at 5.9 GiB and ran in 2,462 s at 2.1 GiB. Every control output is known from the last reset cycle on, and the trace matches the RTL, with 47,200 DAC digits known in the netlist where the RTL leaves them unknown. This run ended in the exact `cmp` that the target used before, and `dv/gate/trace_compare.py` passes on its two traces |
 
@@ -306,7 +311,7 @@ step that finished.
 | issue | reason |
 | --- | --- |
 | Layout is incomplete. Seven of the 20 layouts of `make pnr` are routed clean (four on this release's RTL), 13 were stopped before detailed routing finished, and `make pnr` as a whole has not been run; it fails while a layout in `PNR_LAYOUTS` does not finish. Two layouts show negative setup slack before routing: `hdfe_adapt_regs` -210.7 ps after the clock tree on the path from `reg_addr` through the read multiplexer to `reg_rdata`, and `hdfe_apb_regs` -68.9 ps after global placement from `s_apb_pstrb` to `req_valid`. `hdfe_obs_sched` keeps 6.1 ps after global route. | The unit-level SDC leaves a path from an input port straight to an output port only 20% of the period (40% input and 40% output delay on bus ports), and the cores of the two register blocks are made large (utilization 11% and 30%) to hold their 7,390 and 2,930 pins, so their wires from the pins are long. Neither path has been fixed in the RTL yet. On this machine the 20 layouts ran at once beside the regressions on 8 cores and 23 GB, a global route of 14,000 cells took 77 minutes and a detailed route of that size over an hour, and eleven layouts were stopped to keep memory and cores for the others and for the final `.ci/run`. |
-| The gate-level test has not run on the whole netlist of the top. `make gate` stops when Icarus runs out of memory compiling it, and `make gate-engine-rtl` runs the netlist with the adaptation engine as RTL. | `make gate-synth` finishes in 18 minutes with 1,452,962 cells. Icarus needs about 1.5 GB to read that netlist and about 6.4 KB for each cell instance it elaborates (0.75 GB for the correlator's 116,561 cells), about 11 GB in all, and its compile stopped at the 8 GiB limit. Mapping with ABC gives no smaller netlist to fall back on, because the flow's area script ran out of memory at 8.8 GB on the accumulator's basis and a plain liberty mapping of that module took 3.5 GB and doubled its cells against the generic gates. The RTL run of the testbench passes from X, and with the engine as RTL the other 569,257 cells pass it as well. The engine stays idle in the test, so its 883,705 cells have not been simulated. From cycle 1,073 the RTL leaves the DAC data unknown, traced in the RTL to the output register of the first CFR stage at cycle 1,019, where the netlist computes known values. `make gate-units` passes on the netlists of seven units. |
+| The gate-level test has not run on the whole netlist of the top. `make gate` stops when Icarus runs out of memory compiling it, and `make gate-engine-rtl` runs the netlist with the adaptation engine as RTL. | `make gate-synth` finishes in 18 minutes with 1,452,962 cells. Icarus needs about 1.5 GB to read that netlist and about 6.4 KB for each cell instance it elaborates (0.75 GB for the correlator's 116,561 cells), about 11 GB in all, and its compile stopped at the 8 GiB limit. Mapping with ABC gives no smaller netlist to fall back on, because the flow's area script ran out of memory at 8.8 GB on the accumulator's basis and a plain liberty mapping of that module took 3.5 GB and doubled its cells against the generic gates. The RTL run of the testbench passes from X, and with the engine as RTL the other 569,257 cells pass it as well. The engine stays idle in the test, so its 883,705 cells have not been simulated. From cycle 1,073 the RTL leaves the DAC data unknown, because an idle CFR generator multiplies its unreset excess register by a zero tap, which Verilog makes unknown although the product is zero in hardware. The netlist computes known values there, and the second RTL run of `make gate-rtl` gives those registers known values and finds every valid DAC sample known. `make gate-units` passes on the netlists of seven units. |
 | Synthesis of the alignment unit takes about 60 minutes on a loaded machine, at `make synth`'s limit for it, and the accumulator and actuator 28 to 54 minutes. | Flattened, ABC does not finish them. Kept hierarchical, the actuator is mapped with ABC's area script, which makes its lanes about 1.4 times larger. |
 | Before placement 888 pins of the accumulator (13 in each of its 68 lanes) exceed the 320 ps slew limit at 878.7 ps. | They are driven by the per-lane control registers, and the netlist is not buffered before placement. Setup slack is 1,237.0 ps with no endpoint within 10% of the period. |
 | `hdfe_align.v` has about 620 lines of logic, just past the split point. | The equivalence proof of M33 names its peak registers, and the file was left whole. |
