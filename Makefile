@@ -189,7 +189,7 @@ gate-rtl:
 
 # The netlist of the top with the adaptation engine replaced by its RTL,
 # which fits the memory limit that the whole netlist does not. It needs the
-# RTL trace of make gate.
+# RTL trace of make gate-rtl.
 GATE_ENGINE := hdfe_adapt_engine$$hdfe_top.u_engine
 
 gate-engine-rtl:
