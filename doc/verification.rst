@@ -252,6 +252,14 @@ Top-level tests
        reach it: only engine flips change the bank while the engine owns
        it, and giving the banks to software returns the iteration to
        state 0
+   * - ``test_loop_settings.py``
+     - ``ADAPT_MARGIN``, ``ADAPT_CEIL``, the rollback and refusal limits of
+       ``ADAPT_LIMITS`` and the matrix-only bit of ``ENG_CTRL`` written in
+       the alignment of a run: that run decides, halts or stops as the values
+       it took give, and the next run as the written values give, each
+       outcome computed from the alignment and solver models on the dumped
+       captures and matrices and shown to differ between the two values.
+       Small build only
    * - ``test_loop_targets.py``
      - the closed loop of ``make aclr-loop`` on one antenna a build: the
        ACLR target after five updates, ``ADAPT_LAT`` and ``ADAPT_LAT_MAX``

@@ -450,6 +450,19 @@
         wait_cycles(16);
         apb_write(`HDFE_REG_SOFT_RESET, 32'h0);
       end
+      // engine registers written while the run is in progress, then read back
+      "settings": begin
+        if (!$value$plusargs($sformatf("EV_SET%0d=%%s", index), path)) begin
+          fail($sformatf("step %0d: +EV_SET%0d is missing", index, index));
+          return;
+        end
+        eng_setup(path);
+        eng_log($sformatf("set%0d", index), `HDFE_REG_ENG_STATUS);
+        eng_log($sformatf("set%0d", index), `HDFE_REG_ENG_CTRL);
+        eng_log($sformatf("set%0d", index), `HDFE_REG_ADAPT_MARGIN);
+        eng_log($sformatf("set%0d", index), `HDFE_REG_ADAPT_CEIL);
+        eng_log($sformatf("set%0d", index), `HDFE_REG_ADAPT_LIMITS);
+      end
       // software loads tables into the idle bank while the capture is in processing
       "tables": begin
         obs_read(ant_reg(ant, `HDFE_ANT_COMMIT_STAT), status);

@@ -59,9 +59,14 @@ GLOBAL_REG = {
     0x0420: "CAP_DISCARDS",
     0x0020: "IRQ_STATUS",
     0x0028: "IRQ_PENDING",
+    0x0800: "ENG_CTRL",
+    0x0810: "ADAPT_MARGIN",
+    0x0814: "ADAPT_CEIL",
+    0x0818: "ADAPT_LIMITS",
 }
 
 ENG = {
+    "ENG_CTRL": 0x0800,
     "ADAPT_MU": 0x0804,
     "ADAPT_DELTA": 0x0808,
     "ADAPT_PIVOT": 0x080C,
@@ -122,6 +127,8 @@ class Step:
     """Options of one capture: register writes before it, PA swaps, a disturbance."""
 
     pre: dict = field(default_factory=dict)
+    # register writes of the settings event, made while the capture is processed
+    during: dict = field(default_factory=dict)
     pa: str = None
     pa_back: str = None
     pa_ant: int = None
@@ -235,6 +242,10 @@ class LoopRun:
                 args.append(f"+PA_ANT{index}={step.pa_ant}")
             if step.event:
                 args += [f"+EV{index}={step.event}", f"+EV_PHASE{index}={step.phase}", f"+EV_AT{index}={step.at}"]
+            if step.during:
+                path = folder / f"during{index}.txt"
+                path.write_text("".join(f"{ENG.get(k, k):04x} {v:08x}\n" for k, v in step.during.items()))
+                args.append(f"+EV_SET{index}={path}")
             if step.rearm:
                 args.append(f"+REARM{index}={int(step.rearm)}")
         return args
