@@ -259,7 +259,7 @@ Top-level tests
        it took give, and the next run as the written values give, each
        outcome computed from the alignment and solver models on the dumped
        captures and matrices and shown to differ between the two values.
-       Small build only
+       Both builds
    * - ``test_loop_targets.py``
      - the closed loop of ``make aclr-loop`` on one antenna a build: the
        ACLR target after five updates, ``ADAPT_LAT`` and ``ADAPT_LAT_MAX``
