@@ -38,14 +38,16 @@ reset, and it takes nothing from a path whose soft reset is asserted.
 Processing
 ----------
 
-Processing starts in the cycle after the capture unit reports a finished
-capture (never a discarded one) and runs these phases in order: align,
-accumulate, solve, build, flip. With ``ENG_CTRL`` bit 0 (matrix only) set,
-processing starts for a finished capture of any antenna and ends when the
-matrix is written. Otherwise it starts only for an antenna whose LUT banks
-the engine owns and whose iteration is ready for a capture (see Controller),
-and it runs through to the flip request. The mode is taken when processing
-starts, so a later write of ``ENG_CTRL`` applies to the next capture.
+Processing starts in the cycle in which the capture unit reports a
+finished capture (never a discarded one), the cycle after the capture's
+last cycle, and ``ENG_STATUS`` bit 0 is set from the next cycle. It runs
+these phases in order: align, accumulate, solve, build, flip. With
+``ENG_CTRL`` bit 0 (matrix only) set, processing starts for a finished
+capture of any antenna and ends when the matrix is written. Otherwise it
+starts only for an antenna whose LUT banks the engine owns and whose
+iteration is ready for a capture (see Controller), and it runs through to
+the flip request. The mode is taken when processing starts, so a later
+write of ``ENG_CTRL`` applies to the next capture.
 
 While processing runs the capture buffer belongs to the engine. Bus reads
 and writes of the capture buffer answer SLVERR, and no new capture starts.

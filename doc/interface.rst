@@ -1376,15 +1376,20 @@ Where requests meet
        ``OBS_STATUS`` bit 0 or ``ENG_STATUS`` bit 0 is set. A beat taken before cycle c answers
        OKAY with data from before the capture, so a burst that meets a
        start answers OKAY on its first beats and SLVERR on the rest. A run
-       that processes the capture starts in the capture's last cycle, so
-       the refusal does not pause between the two
+       that processes the capture starts in cycle c + D + 8192 (D the
+       coarse observation delay), the cycle after the capture's last cycle,
+       because the capture checks and writes each observation beat one
+       cycle after it arrives. ``OBS_STATUS`` bit 0 is still set in that
+       cycle and falls as ``ENG_STATUS`` bit 0 rises, so the refusal does
+       not pause between the two
    * - bus read of the matrix or coefficients in the cycle a run starts or
        later
      - a beat that the memory takes up to and including the start cycle
-       (the cycle before ``ENG_STATUS`` bit 0 rises) answers OKAY with both
-       entries from before the run, which writes nothing before its
-       accumulation. Every beat taken while ``ENG_STATUS`` bit 0 is set is
-       refused (SLVERR)
+       (the cycle before ``ENG_STATUS`` bit 0 rises, cycle c + D + 8192 of
+       the capture that the run processes) answers OKAY with both entries
+       from before the run, which writes nothing before its accumulation.
+       Every beat taken while ``ENG_STATUS`` bit 0 is set is refused
+       (SLVERR)
    * - read beat and write beat waiting for the same memory in one cycle
      - the memory takes one of them, and the channels take turns at its
        pace (see `Memory window`_)

@@ -316,18 +316,15 @@ Top-level tests
    * - ``test_meet.py``
      - window reads placed on the start of a capture (buffer beats taken at
        c - 2 to c + 1) and on the start of the matrix-only run that
-       processes it (matrix beats taken at r - 2 to r + 2, buffer beats
-       from r - 2 to r + 3), with each beat's response, data and
+       processes it, one cycle after the capture's last cycle r (matrix
+       beats taken at r - 2 to r + 2, buffer beats from r - 2 to r + 3),
+       with each beat's response, data and
        presentation cycle. The pace of each memory alone, with a read and a
        write burst on it and beside a burst on another memory, and one-beat
        writes meeting a streaming read from the first meeting after
        ``rst_n``. An overpower fire one cycle before, in the first and in
        the second cycle of a path reset, with the fault, the interrupt bit
-       and the output kept at zero until a clear and an unmute. The matrix
-       beat taken at r + 1 is an expected failure: it answers OKAY, while a
-       run that starts in the capture's last cycle refuses it, so either
-       the run starts or its matrix refusal begins one cycle later than
-       stated
+       and the output kept at zero until a clear and an unmute
 
 Directed transmit-path tests
 ----------------------------

@@ -143,8 +143,8 @@ task automatic meet_test_cap_start();
     round++;
   end
 
-  // run start r, the capture's last cycle: matrix beat 1 taken at r and at
-  // r + 1, and buffer beats taken from r - 2 to r + 3
+  // capture's last cycle r, run start r + 1: matrix beat 1 taken at r and
+  // at r + 1, and buffer beats taken from r - 2 to r + 3
   apb_write(`HDFE_REG_ENG_CTRL, 32'h1);
   for (int place = 0; place < 3; place++) begin
     start = first + 64'(MEET_SYMBOL) * 64'((time_count - first + 64'd1500) / 64'(MEET_SYMBOL));
