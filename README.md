@@ -318,7 +318,7 @@ step that finished.
 | `.ci/run` misses its targets of 30 minutes on 8 cores and 3 hours of CPU time, and at 5.1 hours of CPU time a 2-core machine would need over 2 hours. | On a clean clone of this release with an empty HOME on this 8-core machine, `.ci/run` passed in 71 min 12 s and 5.07 hours of CPU time (stage wall and CPU: setup 5 s and 3 s, lint 64 s and 61 s, test 3,273 s and 15,189 s with 810 passed and 3 expected failures, elab 73 s and 90 s, coverage 22 s and 21 s, formal 60 s and 82 s, mutants 645 s and 2,442 s with 8 jobs, equiv 130 s and 367 s). For the first 35 minutes of its test stage four to six layouts shared the machine, which stretches both wall and CPU time. The release before took 43 min 3 s and 4.32 hours. Every Verilator build now compiles through ccache, and the mutant copies share one cache (335 hits in 561 compiles), which took the mutant stage from 3,413 to 2,442 CPU seconds. The test stage grew with the idle-antenna runs, which now run in both builds with one refused and retaken solve each (about 45 CPU minutes against 18), the window meeting tests and the directed edge tests. The test stage is bound by the large-build top compile and the longest idle-antenna run after it. M09 builds the large-build top without coverage, which nothing else in the run shares. |
 | An accumulation takes 212,834 cycles in the large build against about 210,000 in the requirements. | 13 passes of 16,256 samples need 211,328 cycles before fill and hand-over. |
 | `test_eng_accum.py::test_accum_exponent` fails in the large build and is marked as an expected failure. | On the first closed-loop capture (block exponent 0, condition number 2.1e11) the FP32 Gram matrix, solved without loading, fits 1.45 dB worse than float64 on the same stream, against the 1.0 dB the test allows. The small build shows 0.63 dB. Most of the loss comes from the rounding of the power-4 and power-5 basis values. Finer basis values alone make the loss scatter between 0.3 and 34 dB over requantized copies of the capture, and a reliable fix also needs matrix entries with a mantissa of at least 28 bits, which the 64-bit matrix word cannot hold (`doc/fixed_point.rst`, Closed-loop captures). With the solver's default load the FP32 and float64 matrices give the same fit within 0.005 dB. |
-| A run's settings written during the run (`ENG_CTRL`, `ADAPT_MARGIN`, `ADAPT_CEIL`, `ADAPT_LIMITS` bits 7:0) are checked only in the controller's unit bench (`test_unit_adapt.py::test_adapt_settings`). | A top-level test needs a closed-loop run with a rollback, about 1.2 million cycles, and its first draft did not place the write inside the run. |
+| A run's settings written in the exact cycle the run starts, and a write between a run's rollback request and the rollback landing, are checked only in the controller's unit bench (`test_unit_adapt.py::test_adapt_settings`). | `test_loop_settings.py` writes `ADAPT_MARGIN`, `ADAPT_CEIL`, `ADAPT_LIMITS` bits 7:0 and `ENG_CTRL` during the alignment phase of a run in both builds and checks that the run keeps its values and the next run takes the new ones. Its writes come early in the run, so a design that took the setting at some cycle between the start and the write would pass it. Reaching the start cycle itself from the bus needs a cycle-placed action that the testbench does not have. |
 | `ADAPT_MARGIN` resets to 4.0, a wide margin for rollback. | In the four-antenna run a good update raised the error power by a factor of 1.54, so 1.25 rolls back good work and 2.0 leaves 1.1 dB of headroom. |
 | Three lines and three branches stay unhit in the final `.ci/run`: two lines and a branch of `hdfe_align_solve.v`, a case item of `hdfe_solver_prep.v`, a branch of `hdfe_ne_accum.v` and an ingress fill state. | Three ranges of `doc/alignment.rst` cannot be reached with its own arithmetic: the clamp of the first fractional lag (its quotient never exceeds 32,768 in magnitude), an inverse-gain shift above 32 (at most 29 with 16-bit samples) and a zero W at a gain solve after a nonzero correlation peak. The other points were not traced to a range of the specification. None is excluded, so they count against the coverage figure. |
 | Halt reason 5 (rollback to a bank that is no longer a valid target) cannot be reached from the ports. | Only engine flips change the bank while the engine owns it, and disabling adaptation returns the iteration to idle. `test_loop_halts.py::test_bank_changed_while_disabled` checks the specified outcome instead, and its line is excluded from coverage with this reason. |
