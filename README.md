@@ -235,7 +235,11 @@ parameters, per-antenna units once) from one `syn/config.mk` and
 `syn/hdfe.sdc` with the OpenROAD flow's synthesis for ASAP7, and times
 each netlist with OpenSTA at the slow corner against 2,712 ps, data pins
 only, before placement. Bus ports get 40% of the period as maximum input
-and output delay and stream, reset and timing ports 20%. The minimum
+and output delay and stream, reset and timing ports 20%. The engine
+register read path runs in one cycle from the APB address through the
+read selects of `hdfe_adapt_regs` and `hdfe_apb_regs`, so the SDC splits
+that cycle between them: the read data leaves `hdfe_adapt_regs` with 20%
+of the period as output delay and reaches `hdfe_apb_regs` at 80%. The minimum
 input delay is 5% of the period and the minimum output delay zero, with
 the reasons in the SDC. `make synth` exits with an error while any unit
 fails or does not finish. The figures below come from `make synth` runs
