@@ -131,6 +131,7 @@ GATE_MEMORY  ?= 8388608
 CELL_MODELS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_TIME     = /usr/bin/time -f '%e s wall, %M KB peak'
+GATE_PASSED   = ! grep -q '^FAIL' $(1) && grep -q '^PASS' $(1)
 
 # Synthesis runs Yosys on its own script rather than the flow, because the
 # flow's ABC mapping of the accumulator's basis runs out of memory. The netlist is
@@ -161,7 +162,7 @@ gate: gate-rtl
 	  dv/gate/hdfe_gate_tb.v dv/gate/hdfe_gate_macros.v $(GATE_NETLIST) $(CELL_MODELS)
 	ulimit -v $(GATE_MEMORY) && cd $(GATE_DIR)/net && $(GATE_TIME) -o run_time.txt vvp -n sim.vvp > sim.log
 	grep -E '^(PASS|FAIL)' $(GATE_DIR)/net/sim.log | head -n 20
-	grep -q '^PASS' $(GATE_DIR)/net/sim.log
+	$(call GATE_PASSED,$(GATE_DIR)/net/sim.log)
 	python3 dv/gate/trace_compare.py $(GATE_DIR)/rtl/trace.txt $(GATE_DIR)/net/trace.txt
 	cat $(GATE_DIR)/rtl/run_time.txt $(GATE_DIR)/net/compile_time.txt $(GATE_DIR)/net/run_time.txt
 
@@ -177,13 +178,13 @@ gate-rtl:
 	  -o $(GATE_DIR)/rtl/sim.vvp dv/gate/hdfe_gate_tb.v dv/gate/hdfe_gate_macros.v $(RTL_SRC)
 	cd $(GATE_DIR)/rtl && $(GATE_TIME) -o run_time.txt vvp -n sim.vvp > sim.log
 	grep -E '^(PASS|FAIL)' $(GATE_DIR)/rtl/sim.log | head -n 20
-	grep -q '^PASS' $(GATE_DIR)/rtl/sim.log
+	$(call GATE_PASSED,$(GATE_DIR)/rtl/sim.log)
 	iverilog -g2005 -DSYNTHESIS -DHDFE_GATE_RTL -DHDFE_GATE_XCHECK -Irtl/include -s hdfe_gate_tb \
 	  $(GATE_SIZES) -o $(GATE_DIR)/xcheck/sim.vvp dv/gate/hdfe_gate_tb.v dv/gate/hdfe_gate_macros.v \
 	  $(RTL_SRC)
 	cd $(GATE_DIR)/xcheck && $(GATE_TIME) -o run_time.txt vvp -n sim.vvp > sim.log
 	grep -E '^(PASS|FAIL)' $(GATE_DIR)/xcheck/sim.log | head -n 20
-	grep -q '^PASS' $(GATE_DIR)/xcheck/sim.log
+	$(call GATE_PASSED,$(GATE_DIR)/xcheck/sim.log)
 	python3 dv/gate/trace_compare.py $(GATE_DIR)/rtl/trace.txt $(GATE_DIR)/xcheck/trace.txt \
 	  --name "known power-up run"
 
@@ -205,7 +206,7 @@ gate-engine-rtl:
 	  $(filter-out rtl/hdfe_top.v,$(RTL_SRC)) $(CELL_MODELS)
 	ulimit -v $(GATE_MEMORY) && cd $(GATE_DIR)/engine_rtl && $(GATE_TIME) -o run_time.txt vvp -n sim.vvp > sim.log
 	grep -E '^(PASS|FAIL)' $(GATE_DIR)/engine_rtl/sim.log | head -n 20
-	grep -q '^PASS' $(GATE_DIR)/engine_rtl/sim.log
+	$(call GATE_PASSED,$(GATE_DIR)/engine_rtl/sim.log)
 	python3 dv/gate/trace_compare.py $(GATE_DIR)/rtl/trace.txt $(GATE_DIR)/engine_rtl/trace.txt
 	cat $(GATE_DIR)/engine_rtl/compile_time.txt $(GATE_DIR)/engine_rtl/run_time.txt
 

@@ -7,7 +7,23 @@ including an unknown one in the netlist, must match exactly.
 """
 
 import argparse
+import re
 import sys
+
+# cycle, control outputs in binary, then DAC data, APB read data and the AXI
+# IDs and read data in hex
+LINE = re.compile(r"^\d+ [01xz]+( [0-9a-fxzXZ]+){5}$")
+
+
+def read_trace(path, errors):
+    with open(path) as handle:
+        lines = handle.read().splitlines()
+    if not lines:
+        errors.append(f"{path} is empty")
+    for number, line in enumerate(lines, 1):
+        if not LINE.match(line):
+            errors.append(f"{path} line {number} not parsed: '{line}'")
+    return lines
 
 
 def main():
@@ -17,13 +33,10 @@ def main():
     parser.add_argument("--name", default="netlist", help="what the second trace is called in messages")
     args = parser.parse_args()
 
-    with open(args.rtl) as handle:
-        rtl_lines = handle.read().splitlines()
-    with open(args.netlist) as handle:
-        net_lines = handle.read().splitlines()
-
     name = args.name
     errors = []
+    rtl_lines = read_trace(args.rtl, errors)
+    net_lines = read_trace(args.netlist, errors)
     resolved = 0
     if len(rtl_lines) != len(net_lines):
         errors.append(f"{len(rtl_lines)} RTL lines against {len(net_lines)} {name} lines")
