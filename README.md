@@ -130,12 +130,12 @@ flow. Their last results are listed below.
 
 | target | result |
 | --- | --- |
-| `make gate-synth` | finished in 1,094 s at 3.3 GiB peak, with layouts running on the same 8 cores |
-| netlist | 1,452,962 standard cells counting every module instance (112,985 flip-flops) and 61 macros, no unknown cell, internal cell or behavioural block |
+| `make gate-synth` | finished in 2,338 s at 3.3 GiB peak, with layouts running on the same 8 cores |
+| netlist | 1,453,322 standard cells counting every module instance (113,058 flip-flops) and 61 macros, no unknown cell, internal cell or behavioural block |
 | `make gate`, RTL | passes, 4,026 cycles with 3,000 DAC beats in 38 s |
 | `make gate-rtl`, second run | passes in 49 s with every valid DAC sample known, and its trace matches the first run's, where it knows 47,200 digits that the first run leaves unknown |
-| `make gate`, netlist | fails, Icarus ran out of its 8 GiB after 368 s and 471 s of compiling the netlist in two runs |
-| `make gate-engine-rtl` | compiled in 148 s at 5.9 GiB and ran in 2,462 s at 2.1 GiB. Every control output is known from the last reset cycle on, and the trace matches the RTL, with 47,200 DAC digits known in the netlist where the RTL leaves them unknown. This run ended in the exact `cmp` that the target used before, and `dv/gate/trace_compare.py` passes on its two traces |
+| `make gate`, netlist | fails, Icarus ran out of its 8 GiB after 368 s and 471 s of compiling the netlist in two runs on the release before; not run again on this release |
+| `make gate-engine-rtl` (release before, not run again) | compiled in 148 s at 5.9 GiB and ran in 2,462 s at 2.1 GiB. Every control output is known from the last reset cycle on, and the trace matches the RTL, with 47,200 DAC digits known in the netlist where the RTL leaves them unknown. This run ended in the exact `cmp` that the target used before, and `dv/gate/trace_compare.py` passes on its two traces |
 
 ## Features that work
 
@@ -276,46 +276,49 @@ Layout by `make pnr`, at 2,712 ps, each routed design timed at the WC
 and BC corners (slack in ps, cells after layout without fill and tap
 cells). `PNR_LAYOUTS` lists 20 layouts that cover every unit, whole where
 it is under about 40,000 cells and otherwise as its repeated sub-unit or
-with fewer lanes. Four of them were routed on this release's RTL, and
-the AXI window, the LUT lane and the magnitude sub-unit come from the
-release before, whose RTL of those units is unchanged.
+with fewer lanes or macros. `make pnr` as a whole has not been run. The
+rows below come from `make pnr` runs of one to six layouts at a time on
+copies of the sources whose RTL and constraints of that unit equal this
+release's, some continued from their last finished step after a stop,
+and `syn/pnr_report.py` prints each row. The AXI window, the LUT lane and
+the magnitude sub-unit were routed on the release before, whose RTL of
+those units is unchanged.
 
 | layout | size | cells | macros | area (um2) | utilization | setup WC | hold WC | setup BC | hold BC | state |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | hdfe_tx_ingress | whole | 910 | 0 | 129.1 | 47.0% | 321.6 | 47.1 | 445.2 | 51.1 | routed, 0 DRC |
 | hdfe_commit_engine | whole | 1,703 | 0 | 260.9 | 44.8% | 162.8 | 23.8 | 374.9 | 51.9 | routed, 0 DRC |
 | hdfe_adapt_ctrl_mem (of hdfe_adapt_engine) | whole | 1,378 | 0 | 178.9 | 52.6% | 188.9 | 27.9 | 380.2 | 47.0 | routed, 0 DRC |
+| hdfe_obs_sched | whole | 7,413 | 0 | 884.8 | 41.8% | 23.0 | 58.5 | 307.6 | 44.1 | routed, 0 DRC |
+| hdfe_adapt_ctrl | whole | 14,098 | 0 | 1,965.6 | 44.4% | 135.6 | 28.8 | 352.5 | 29.3 | routed, 0 DRC |
 | hdfe_hb_interp | whole | 13,539 | 0 | 1,907.9 | 40.4% | 943.4 | 37.2 | 1,285.4 | 51.3 | routed, 0 DRC |
+| hdfe_out_trim (of hdfe_tx_output) | sub-unit | 17,764 | 0 | 2,155.9 | 42.4% | 70.0 | 69.3 | 901.8 | 51.6 | routed, 0 DRC |
+| hdfe_cfr_gen (one of a CFR stage's 8 pulse generators) | sub-unit | 10,991 | 0 | 1,451.3 | 41.1% | 94.9 | 39.3 | 325.1 | 50.8 | routed, 0 DRC |
+| hdfe_ne_lane (one of the accumulator's 68 lanes) | sub-unit | 10,792 | 0 | 1,396.1 | 41.2% | 324.7 | 48.5 | 1,033.7 | 26.9 | routed, 0 DRC |
+| hdfe_adapt_regs (of hdfe_adapt_engine) | whole | 13,982 | 0 | 1,804.9 | 35.2% | 32.7 | 29.3 | 548.9 | 57.3 | routed, 0 DRC |
+| hdfe_align_corr (2 of the correlator's 16 lanes) | reduced | 16,980 | 0 | 2,172.8 | 40.5% | 959.5 | 53.0 | 1,465.9 | 47.3 | routed, 0 DRC |
 | hdfe_axi_window | whole | 14,005 | 0 | 1,891.0 | 28.2% | 221.5 | 31.9 | 393.7 | 50.3 | routed, 0 DRC, release before |
 | hdfe_dpd_lut_lane (one of the actuator's 24 LUT lanes) | sub-unit | 11,741 | 1 | 1,788.7 | 41.2% | 1,077.3 | 8.9 | 1,330.5 | 37.5 | routed, 0 DRC, release before |
 | hdfe_dpd_mag (of hdfe_dpd_basis) | sub-unit | 6,644 | 0 | 863.4 | 40.4% | 319.2 | 96.0 | 1,036.0 | 48.2 | routed, 0 DRC, release before |
 
-The other 13 layouts were stopped before they finished. The table gives
-the cells after synthesis and the worst WC setup slack after the last
-step that finished.
+The other layouts did not finish. The table gives the cells after
+synthesis and the worst WC slack after the last step that finished.
 
-| layout | size | cells | macros | last step finished | setup WC |
-| --- | --- | --- | --- | --- | --- |
-| hdfe_obs_sched | whole | 7,265 | 0 | global route | 6.1 |
-| hdfe_out_trim (of hdfe_tx_output) | sub-unit | 16,892 | 0 | global route | 35.1 |
-| hdfe_polar_clip | whole | 28,089 | 0 | global route | 175.5 |
-| hdfe_solver_cmac (of hdfe_solver) | sub-unit | 23,870 | 0 | global route | 366.9 |
-| hdfe_lut_builder | whole | 36,414 | 3 | clock tree | 43.9 |
-| hdfe_adapt_ctrl | whole | 12,535 | 0 | clock tree | 133.4 |
-| hdfe_adapt_mat (of hdfe_adapt_engine) | whole | 25,089 | 8 | clock tree | 435.7 |
-| hdfe_adapt_regs (of hdfe_adapt_engine) | whole | 11,470 | 0 | clock tree | -210.7 |
-| hdfe_align_corr (2 of the correlator's 16 lanes) | reduced | 17,342 | 0 | clock tree | 958.5 |
-| hdfe_cfr_gen (one of 16 pulse generators) | sub-unit | 11,101 | 0 | clock tree | 90.8 |
-| hdfe_ne_lane (one of the accumulator's 68 lanes) | sub-unit | 10,843 | 0 | clock tree | 350.4 |
-| hdfe_apb_regs | whole | 30,124 | 0 | global placement | -68.9 |
-| hdfe_obs_capbuf (of hdfe_obs_capture) | sub-unit | 56,544 | 24 | pin placement | |
+| layout | size | cells | macros | last step finished | setup WC | why it stopped |
+| --- | --- | --- | --- | --- | --- | --- |
+| hdfe_apb_regs | whole | 30,124 | 0 | global route | -0.3 | stopped in detailed route to free memory; the worst path runs from the bus ports to `req_valid` and the shadow-to-active copy |
+| hdfe_polar_clip | whole | 28,089 | 0 | global route | 175.5 | detailed route killed once by the kernel for memory and stopped once to free memory for the final `.ci/run` |
+| hdfe_solver_cmac (of hdfe_solver) | sub-unit | 23,870 | 0 | global route | 366.9 | detailed route stopped to free memory |
+| hdfe_lut_builder | whole | 36,414 | 3 | clock tree | 43.9 | not continued, no memory for it |
+| hdfe_adapt_mat (of hdfe_adapt_engine) | whole | 25,089 | 8 | clock tree | 435.7 | not continued, no memory for it |
+| hdfe_obs_capbuf (2 of the 8 macros of each signal, of hdfe_obs_capture) | reduced | 14,967 | 6 | detailed placement | 512.2 | the clock tree step stops at the resizer's buffer limit after 4,246 hold buffers, with -229.0 ps hold left at the macros' write-data pins and at the registers fed from the bus ports |
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| Layout is incomplete. Seven of the 20 layouts of `make pnr` are routed clean (four on this release's RTL), 13 were stopped before detailed routing finished, and `make pnr` as a whole has not been run; it fails while a layout in `PNR_LAYOUTS` does not finish. Two layouts show negative setup slack before routing: `hdfe_adapt_regs` -210.7 ps after the clock tree on the path from `reg_addr` through the read multiplexer to `reg_rdata`, and `hdfe_apb_regs` -68.9 ps after global placement from `s_apb_pstrb` to `req_valid`. `hdfe_obs_sched` keeps 6.1 ps after global route. | The unit-level SDC leaves a path from an input port straight to an output port only 20% of the period (40% input and 40% output delay on bus ports), and the cores of the two register blocks are made large (utilization 11% and 30%) to hold their 7,390 and 2,930 pins, so their wires from the pins are long. Neither path has been fixed in the RTL yet. On this machine the 20 layouts ran at once beside the regressions on 8 cores and 23 GB, a global route of 14,000 cells took 77 minutes and a detailed route of that size over an hour, and eleven layouts were stopped to keep memory and cores for the others and for the final `.ci/run`. |
-| The gate-level test has not run on the whole netlist of the top. `make gate` stops when Icarus runs out of memory compiling it, and `make gate-engine-rtl` runs the netlist with the adaptation engine as RTL. | `make gate-synth` finishes in 18 minutes with 1,452,962 cells. Icarus needs about 1.5 GB to read that netlist and about 6.4 KB for each cell instance it elaborates (0.75 GB for the correlator's 116,561 cells), about 11 GB in all, and its compile stopped at the 8 GiB limit. Mapping with ABC gives no smaller netlist to fall back on, because the flow's area script ran out of memory at 8.8 GB on the accumulator's basis and a plain liberty mapping of that module took 3.5 GB and doubled its cells against the generic gates. The RTL run of the testbench passes from X, and with the engine as RTL the other 569,257 cells pass it as well. The engine stays idle in the test, so its 883,705 cells have not been simulated. From cycle 1,073 the RTL leaves the DAC data unknown, because an idle CFR generator multiplies its unreset excess register by a zero tap, which Verilog makes unknown although the product is zero in hardware. The netlist computes known values there, and the second RTL run of `make gate-rtl` gives those registers known values and finds every valid DAC sample known. `make gate-units` passes on the netlists of seven units. |
+| Layout is incomplete. 14 of the 20 layouts of `make pnr` are routed with no unrouted net, no router DRC violation and positive setup and hold slack at both corners, and the others did not finish (tables above), so the polar clip, the solver, the LUT builder, the matrix memory, the register file and the capture buffer have no routed layout. `make pnr` as a whole has not been run, and it fails while a layout in `PNR_LAYOUTS` does not finish. This was the third attempt at most of them, so they are listed as misses. | A detailed route here needs about 1.2 GB plus 0.25 GB for every 1,000 cells, so at most three or four of the larger layouts fit in the machine's 23 GB beside a regression, and a route of 10,000 to 18,000 cells took 75 to 180 minutes with other jobs on the same 8 cores. The kernel killed the polar clip's route once for memory, and the register file's, the polar clip's and the solver lane's routes were stopped to keep memory for the others and for the final `.ci/run`. The engine registers' read path (-210.7 ps after the clock tree before) now has its cycle split between the two register blocks in the SDC, as it runs at the top level, and the engine registers route with 32.7 ps. The register file keeps -0.3 ps after global route. The capture buffer's clock tree step fails on hold, not setup. Its minimum input delay of 5% of the period (136 ps) does not cover the clock tree latency at the six macros' clock pins and the input registers, and the resizer stops at its buffer limit. The SDC does not yet model that latency (for example with a source latency or a larger minimum input delay for the capture ports). |
+| The gate-level test has not run on the whole netlist of the top. `make gate` stops when Icarus runs out of memory compiling it, and `make gate-engine-rtl` runs the netlist with the adaptation engine as RTL. | `make gate-synth` finishes in 18 minutes with 1,452,962 cells. Icarus needs about 1.5 GB to read that netlist and about 6.4 KB for each cell instance it elaborates (0.75 GB for the correlator's 116,561 cells), about 11 GB in all, and its compile stopped at the 8 GiB limit. Mapping with ABC gives no smaller netlist to fall back on, because the flow's area script ran out of memory at 8.8 GB on the accumulator's basis and a plain liberty mapping of that module took 3.5 GB and doubled its cells against the generic gates. The RTL run of the testbench passes from X, and with the engine as RTL the other 569,257 cells pass it as well. The engine stays idle in the test, so its 883,705 cells have not been simulated. From cycle 1,073 the RTL leaves the DAC data unknown, because an idle CFR generator multiplies its unreset excess register by a zero tap, which Verilog makes unknown although the product is zero in hardware. The netlist computes known values there, and the second RTL run of `make gate-rtl` gives those registers known values and finds every valid DAC sample known. `make gate-units` passes on the netlists of seven units. Compact functional models of the combinational cells, one assignment per output and checked against the vendor models on every input of 0, 1 and X, were tried and saved only about 3% of Icarus's memory on the solver's and the basis unit's netlists (843 against 835 MB, and 3.59 against 3.48 GB), because the cost lies in each cell instance and net. Writing the checked expressions inline into a copy of the netlist took the basis unit's module to 1.80 GB, which would roughly halve the whole compile, but that was not built. |
 | Synthesis of the alignment unit takes about 60 minutes on a loaded machine, at `make synth`'s limit for it, and the accumulator and actuator 28 to 54 minutes. | Flattened, ABC does not finish them. Kept hierarchical, the actuator is mapped with ABC's area script, which makes its lanes about 1.4 times larger. |
 | Before placement 888 pins of the accumulator (13 in each of its 68 lanes) exceed the 320 ps slew limit at 878.7 ps. | They are driven by the per-lane control registers, and the netlist is not buffered before placement. Setup slack is 1,237.0 ps with no endpoint within 10% of the period. |
 | `hdfe_align.v` has about 620 lines of logic, just past the split point. | The equivalence proof of M33 names its peak registers, and the file was left whole. |
