@@ -203,11 +203,11 @@ flow. Their last results are listed below.
 | alignment error power without noise, through the receiver model, gains 0.25 to 1.5 | -65 dB or less (`doc/alignment.rst`) | -66.0 to -68.2 dB | `make test` (`test_eng_model.py`) |
 | condition check at reset values: captures accepted, degenerate cases refused | every one | 24 of 24 captures a build accepted, every tone, copy, collinear, empty and too-few case refused | `make test` (`test_unit_solver.py`) |
 | input-to-DAC latency across every commit kind | fixed | 443 input samples | `make test` (`test_path_commits.py`) |
-| line and branch coverage of the RTL, both builds, unit and top-level tests | 90% each | 99.8% (1,422 of 1,425 points) of lines and 99.8% (1,542 of 1,545) of branches, 24 exclusions with reasons | `make coverage` |
+| line and branch coverage of the RTL, both builds, unit and top-level tests | 90% each | 99.8% (1,423 of 1,426 points) of lines and 99.8% (1,542 of 1,545) of branches, 24 exclusions with reasons | `make coverage` |
 | cover points of the test plan | every one hit | 61 of 61 | `make coverage` |
 | formal proofs of commit and bank ownership (one antenna) and of the builder's readiness after its flip request (two antennas) | every property | 9 of 9 tasks pass, every property unbounded (k-induction at depths 6 to 12, abc pdr for the builder) | `make formal` |
 | mutants | every one killed or proved equivalent, at most two waived | 45 rows: 37 killed by a testbench check, 6 proved equivalent, 2 waived (M16, M21), no survivor left | `make mutants`, `make equiv` |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores | 30 minutes and under 3 hours of CPU time | 71 min 12 s and 5.07 hours, with layouts on the same machine (miss, listed) | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores | 30 minutes and under 3 hours of CPU time | 73 min 6 s and 5.34 hours, with layouts on the same machine (miss, listed) | `.ci/run` |
 
 PAPR and EVM are measured at the 737.28 Msps DAC output of the large
 build, on one slot of 14 symbols, and the RTL output matches the model
@@ -322,7 +322,7 @@ synthesis and the worst WC slack after the last step that finished.
 | Synthesis of the alignment unit takes about 60 minutes on a loaded machine, at `make synth`'s limit for it, and the accumulator and actuator 28 to 54 minutes. | Flattened, ABC does not finish them. Kept hierarchical, the actuator is mapped with ABC's area script, which makes its lanes about 1.4 times larger. |
 | Before placement 888 pins of the accumulator (13 in each of its 68 lanes) exceed the 320 ps slew limit at 878.7 ps. | They are driven by the per-lane control registers, and the netlist is not buffered before placement. Setup slack is 1,237.0 ps with no endpoint within 10% of the period. |
 | `hdfe_align.v` has about 620 lines of logic, just past the split point. | The equivalence proof of M33 names its peak registers, and the file was left whole. |
-| `.ci/run` misses its targets of 30 minutes on 8 cores and 3 hours of CPU time, and at 5.1 hours of CPU time a 2-core machine would need over 2 hours. | On a clean clone of this release with an empty HOME on this 8-core machine, `.ci/run` passed in 71 min 12 s and 5.07 hours of CPU time (stage wall and CPU: setup 5 s and 3 s, lint 64 s and 61 s, test 3,273 s and 15,189 s with 810 passed and 3 expected failures, elab 73 s and 90 s, coverage 22 s and 21 s, formal 60 s and 82 s, mutants 645 s and 2,442 s with 8 jobs, equiv 130 s and 367 s). For the first 35 minutes of its test stage four to six layouts shared the machine, which stretches both wall and CPU time. The release before took 43 min 3 s and 4.32 hours. Every Verilator build now compiles through ccache, and the mutant copies share one cache (335 hits in 561 compiles), which took the mutant stage from 3,413 to 2,442 CPU seconds. The test stage grew with the idle-antenna runs, which now run in both builds with one refused and retaken solve each (about 45 CPU minutes against 18), the window meeting tests and the directed edge tests. The test stage is bound by the large-build top compile and the longest idle-antenna run after it. M09 builds the large-build top without coverage, which nothing else in the run shares. |
+| `.ci/run` misses its targets of 30 minutes on 8 cores and 3 hours of CPU time, and at 5.3 hours of CPU time a 2-core machine would need over 2 hours. | The last whole `.ci/run`, on a clean clone with an empty HOME on this 8-core machine, took 73 min 6 s and 5.34 hours of CPU time (stage wall and CPU: setup 4 s and 4 s, lint 62 s and 63 s, test 3,651 s and 16,595 s with 822 passed and 1 expected failure, elab 73 s and 93 s, coverage 22 s and 22 s, formal 47 s and 76 s, mutants 527 s and 2,369 s with 8 jobs). Its mutant stage failed, because the capture buffer's new parameter had moved M08's line, and so it stopped before equiv. With M08's line corrected, `make mutants` and `make equiv` passed on a clean clone of the final commit (mutants 507 s and 2,313 CPU seconds, 37 killed by a testbench check, 6 proved equivalent, 2 waived; equiv 135 s, 6 rows proved). The other stages ran on the commit before, which differs only in that table row and in documents. Two layouts shared the machine during the run, which stretches both wall and CPU time. The release before took 71 min 12 s and 5.07 hours. The test stage grew with the top-level settings test (ten closed-loop runs, about 25 CPU minutes). Every Verilator build compiles through ccache and the mutant copies share one cache. The test stage is bound by the large-build top compile and the longest closed-loop runs after it. |
 | An accumulation takes 212,834 cycles in the large build against about 210,000 in the requirements. | 13 passes of 16,256 samples need 211,328 cycles before fill and hand-over. |
 | `test_eng_accum.py::test_accum_exponent` fails in the large build and is marked as an expected failure. | On the first closed-loop capture (block exponent 0, condition number 2.1e11) the FP32 Gram matrix, solved without loading, fits 1.45 dB worse than float64 on the same stream, against the 1.0 dB the test allows. The small build shows 0.63 dB. Most of the loss comes from the rounding of the power-4 and power-5 basis values. Finer basis values alone make the loss scatter between 0.3 and 34 dB over requantized copies of the capture, and a reliable fix also needs matrix entries with a mantissa of at least 28 bits, which the 64-bit matrix word cannot hold (`doc/fixed_point.rst`, Closed-loop captures). With the solver's default load the FP32 and float64 matrices give the same fit within 0.005 dB. |
 | A run's settings written in the exact cycle the run starts, and a write between a run's rollback request and the rollback landing, are checked only in the controller's unit bench (`test_unit_adapt.py::test_adapt_settings`). | `test_loop_settings.py` writes `ADAPT_MARGIN`, `ADAPT_CEIL`, `ADAPT_LIMITS` bits 7:0 and `ENG_CTRL` during the alignment phase of a run in both builds and checks that the run keeps its values and the next run takes the new ones. Its writes come early in the run, so a design that took the setting at some cycle between the start and the write would pass it. Reaching the start cycle itself from the bus needs a cycle-placed action that the testbench does not have. |
