@@ -223,11 +223,12 @@ antenna of both builds. `test_loop_targets.py` checks the same targets on
 every `make test` with one antenna a build (large antenna 0 with the
 first PA model, -58.8 dBc, and small antenna 1 with the second, -58.8
 dBc), so that CI stays within its time. `make papr`, `make aclr` and `make
-aclr-loop` were not run again on this release's RTL, whose changes are
-confined to the builder, the controller (claims and run settings taken at
-the start of a run), the solver's comparison with a NaN threshold and the
-observation schedule. `test_loop_targets.py` passed on it in the final
-`.ci/run`.
+aclr-loop` were last run two releases ago. The RTL has changed since in
+the builder, the controller (claims and run settings taken at the start of
+a run), the solver's comparison with a NaN threshold, the observation
+schedule and the capture buffer (a macro-count parameter whose default
+keeps the design as it was). `test_loop_targets.py` passed on this
+release in the final `.ci/run`.
 
 The whole large-build top did not finish synthesis on this machine, so
 `make synth` synthesizes each unit on its own at full size (large-build
