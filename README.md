@@ -223,7 +223,8 @@ antenna of both builds. `test_loop_targets.py` checks the same targets on
 every `make test` with one antenna a build (large antenna 0 with the
 first PA model, -58.8 dBc, and small antenna 1 with the second, -58.8
 dBc), so that CI stays within its time. `make papr`, `make aclr` and `make
-aclr-loop` were last run two releases ago. The RTL has changed since in
+aclr-loop` were not run on this release or the one before. The RTL has
+changed since their run in
 the builder, the controller (claims and run settings taken at the start of
 a run), the solver's comparison with a NaN threshold, the observation
 schedule and the capture buffer (a macro-count parameter whose default
