@@ -299,6 +299,7 @@ those units is unchanged.
 | hdfe_ne_lane (one of the accumulator's 68 lanes) | sub-unit | 10,792 | 0 | 1,396.1 | 41.2% | 324.7 | 48.5 | 1,033.7 | 26.9 | routed, 0 DRC |
 | hdfe_adapt_regs (of hdfe_adapt_engine) | whole | 13,982 | 0 | 1,804.9 | 35.2% | 32.7 | 29.3 | 548.9 | 57.3 | routed, 0 DRC |
 | hdfe_align_corr (2 of the correlator's 16 lanes) | reduced | 16,980 | 0 | 2,172.8 | 40.5% | 959.5 | 53.0 | 1,465.9 | 47.3 | routed, 0 DRC |
+| hdfe_solver_cmac (of hdfe_solver) | sub-unit | 23,968 | 0 | 3,419.4 | 41.5% | 392.6 | 51.7 | 1,075.4 | 25.0 | routed, 0 DRC |
 | hdfe_axi_window | whole | 14,005 | 0 | 1,891.0 | 28.2% | 221.5 | 31.9 | 393.7 | 50.3 | routed, 0 DRC, release before |
 | hdfe_dpd_lut_lane (one of the actuator's 24 LUT lanes) | sub-unit | 11,741 | 1 | 1,788.7 | 41.2% | 1,077.3 | 8.9 | 1,330.5 | 37.5 | routed, 0 DRC, release before |
 | hdfe_dpd_mag (of hdfe_dpd_basis) | sub-unit | 6,644 | 0 | 863.4 | 40.4% | 319.2 | 96.0 | 1,036.0 | 48.2 | routed, 0 DRC, release before |
@@ -310,7 +311,6 @@ synthesis and the worst WC slack after the last step that finished.
 | --- | --- | --- | --- | --- | --- | --- |
 | hdfe_apb_regs | whole | 30,124 | 0 | global route | -0.3 | stopped in detailed route to free memory; the worst path runs from the bus ports to `req_valid` and the shadow-to-active copy |
 | hdfe_polar_clip | whole | 28,089 | 0 | global route | 175.5 | detailed route killed once by the kernel for memory and stopped once to free memory for the final `.ci/run` |
-| hdfe_solver_cmac (of hdfe_solver) | sub-unit | 23,870 | 0 | global route | 366.9 | detailed route stopped to free memory |
 | hdfe_lut_builder | whole | 36,414 | 3 | clock tree | 43.9 | not continued, no memory for it |
 | hdfe_adapt_mat (of hdfe_adapt_engine) | whole | 25,089 | 8 | clock tree | 435.7 | not continued, no memory for it |
 | hdfe_obs_capbuf (2 of the 8 macros of each signal, of hdfe_obs_capture) | reduced | 14,967 | 6 | detailed placement | 512.2 | the clock tree step stops at the resizer's buffer limit after 4,246 hold buffers, with -229.0 ps hold left at the macros' write-data pins and at the registers fed from the bus ports |
@@ -319,7 +319,7 @@ synthesis and the worst WC slack after the last step that finished.
 
 | issue | reason |
 | --- | --- |
-| Layout is incomplete. 14 of the 20 layouts of `make pnr` are routed with no unrouted net, no router DRC violation and positive setup and hold slack at both corners, and the others did not finish (tables above), so the polar clip, the solver, the LUT builder, the matrix memory, the register file and the capture buffer have no routed layout. `make pnr` as a whole has not been run, and it fails while a layout in `PNR_LAYOUTS` does not finish. This was the third attempt at most of them, so they are listed as misses. | A detailed route here needs about 1.2 GB plus 0.25 GB for every 1,000 cells, so at most three or four of the larger layouts fit in the machine's 23 GB beside a regression, and a route of 10,000 to 18,000 cells took 75 to 180 minutes with other jobs on the same 8 cores. The kernel killed the polar clip's route once for memory, and the register file's, the polar clip's and the solver lane's routes were stopped to keep memory for the others and for the final `.ci/run`. The engine registers' read path (-210.7 ps after the clock tree before) now has its cycle split between the two register blocks in the SDC, as it runs at the top level, and the engine registers route with 32.7 ps. The register file keeps -0.3 ps after global route. The capture buffer's clock tree step fails on hold, not setup. Its minimum input delay of 5% of the period (136 ps) does not cover the clock tree latency at the six macros' clock pins and the input registers, and the resizer stops at its buffer limit. The SDC does not yet model that latency (for example with a source latency or a larger minimum input delay for the capture ports). |
+| Layout is incomplete. 15 of the 20 layouts of `make pnr` are routed with no unrouted net, no router DRC violation and positive setup and hold slack at both corners, and the others did not finish (tables above), so the polar clip, the LUT builder, the matrix memory, the register file and the capture buffer have no routed layout. `make pnr` as a whole has not been run, and it fails while a layout in `PNR_LAYOUTS` does not finish. This was the third attempt at most of them, so they are listed as misses. | A detailed route here needs about 1.2 GB plus 0.25 GB for every 1,000 cells, so at most three or four of the larger layouts fit in the machine's 23 GB beside a regression, and a route of 10,000 to 24,000 cells took 75 to 210 minutes with other jobs on the same 8 cores. The kernel killed the polar clip's route once for memory, and the register file's and the polar clip's routes were stopped to keep memory for the others and for the final `.ci/run`. The engine registers' read path (-210.7 ps after the clock tree before) now has its cycle split between the two register blocks in the SDC, as it runs at the top level, and the engine registers route with 32.7 ps. The register file keeps -0.3 ps after global route. The capture buffer's clock tree step fails on hold, not setup. Its minimum input delay of 5% of the period (136 ps) does not cover the clock tree latency at the six macros' clock pins and the input registers, and the resizer stops at its buffer limit. The SDC does not yet model that latency (for example with a source latency or a larger minimum input delay for the capture ports). |
 | The gate-level test has not run on the whole netlist of the top. `make gate` stops when Icarus runs out of memory compiling it, and `make gate-engine-rtl` runs the netlist with the adaptation engine as RTL. | `make gate-synth` finishes in 18 minutes with 1,452,962 cells. Icarus needs about 1.5 GB to read that netlist and about 6.4 KB for each cell instance it elaborates (0.75 GB for the correlator's 116,561 cells), about 11 GB in all, and its compile stopped at the 8 GiB limit. Mapping with ABC gives no smaller netlist to fall back on, because the flow's area script ran out of memory at 8.8 GB on the accumulator's basis and a plain liberty mapping of that module took 3.5 GB and doubled its cells against the generic gates. The RTL run of the testbench passes from X, and with the engine as RTL the other 569,257 cells pass it as well. The engine stays idle in the test, so its 883,705 cells have not been simulated. From cycle 1,073 the RTL leaves the DAC data unknown, because an idle CFR generator multiplies its unreset excess register by a zero tap, which Verilog makes unknown although the product is zero in hardware. The netlist computes known values there, and the second RTL run of `make gate-rtl` gives those registers known values and finds every valid DAC sample known. `make gate-units` passes on the netlists of seven units. Compact functional models of the combinational cells, one assignment per output and checked against the vendor models on every input of 0, 1 and X, were tried and saved only about 3% of Icarus's memory on the solver's and the basis unit's netlists (843 against 835 MB, and 3.59 against 3.48 GB), because the cost lies in each cell instance and net. Writing the checked expressions inline into a copy of the netlist took the basis unit's module to 1.80 GB, which would roughly halve the whole compile, but that was not built. |
 | Synthesis of the alignment unit takes about 60 minutes on a loaded machine, at `make synth`'s limit for it, and the accumulator and actuator 28 to 54 minutes. | Flattened, ABC does not finish them. Kept hierarchical, the actuator is mapped with ABC's area script, which makes its lanes about 1.4 times larger. |
 | Before placement 888 pins of the accumulator (13 in each of its 68 lanes) exceed the 320 ps slew limit at 878.7 ps. | They are driven by the per-lane control registers, and the netlist is not buffered before placement. Setup slack is 1,237.0 ps with no endpoint within 10% of the period. |
