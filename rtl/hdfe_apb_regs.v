@@ -175,6 +175,36 @@ module hdfe_apb_regs #(
       (ant_off <= `HDFE_ANT_ADAPT_LAST);
   wire eng_space = eng_global | eng_ant;
 
+  // commit control fields, taken in the setup phase
+  // APB4 holds the address, data and strobes from the setup phase through the
+  // access phase, so the commit control write is decoded from the setup phase.
+  // The request outputs then come from flops and the commit engine's busy
+  // flags, and no bus input reaches the commit engine in the same cycle.
+  wire setup_write = s_apb_psel & ~s_apb_penable & s_apb_pwrite & wr_bytes;
+  wire setup_ctrl = setup_write & ant_space & (ant_off == `HDFE_ANT_COMMIT_CTRL);
+
+  reg ctrl_request_reg;
+  reg ctrl_cancel_reg;
+  reg [`HDFE_MODE_W-1:0] ctrl_mode_reg;
+  reg ctrl_flip_reg;
+  reg ctrl_byte0_reg;
+
+  always @(posedge clk) begin
+    if (~rst_n) begin
+      ctrl_request_reg <= 1'b0;
+      ctrl_cancel_reg <= 1'b0;
+      ctrl_mode_reg <= {`HDFE_MODE_W{1'b0}};
+      ctrl_flip_reg <= 1'b0;
+      ctrl_byte0_reg <= 1'b0;
+    end else if (setup_ctrl) begin
+      ctrl_request_reg <= wr_data[`HDFE_CC_REQUEST_BIT];
+      ctrl_cancel_reg <= wr_data[`HDFE_CC_CANCEL_BIT];
+      ctrl_mode_reg <= wr_data[`HDFE_CC_MODE_LSB+:`HDFE_MODE_W];
+      ctrl_flip_reg <= wr_data[`HDFE_CC_FLIP_BIT];
+      ctrl_byte0_reg <= s_apb_pstrb[0];
+    end
+  end
+
   `include "hdfe_merge.vh"
 
   // per-antenna blocks
@@ -199,6 +229,7 @@ module hdfe_apb_regs #(
         reg [DATA_W-1:0] rdata;
         reg mapped;
         reg read_only;
+        reg ctrl_write_reg;
         integer write_word;
         integer read_word;
 
@@ -216,14 +247,10 @@ module hdfe_apb_regs #(
         wire [DATA_W-1:0] status = commit_status[a*DATA_W+:DATA_W];
         wire busy = sw_busy[a];
 
-        // commit control write
-        wire ctrl_write = ant_write & (ant_off == `HDFE_ANT_COMMIT_CTRL);
-        wire ctrl_request = wr_data[`HDFE_CC_REQUEST_BIT];
-        wire ctrl_cancel = wr_data[`HDFE_CC_CANCEL_BIT];
-        wire [`HDFE_MODE_W-1:0] ctrl_mode = wr_data[`HDFE_CC_MODE_LSB+:`HDFE_MODE_W];
-        wire ctrl_flip = wr_data[`HDFE_CC_FLIP_BIT];
-        wire ctrl_bad = ctrl_request & (ctrl_cancel | (&ctrl_mode) | busy | ~s_apb_pstrb[0]);
-        wire ctrl_flip_bad = ctrl_request & ctrl_flip & (eng_owner[a] | lut_busy[a]);
+        // commit control write, in the first access cycle
+        wire ctrl_bad = ctrl_request_reg &
+            (ctrl_cancel_reg | (&ctrl_mode_reg) | busy | ~ctrl_byte0_reg);
+        wire ctrl_flip_bad = ctrl_request_reg & ctrl_flip_reg & (eng_owner[a] | lut_busy[a]);
         wire tag_write = ant_write & ((ant_off == `HDFE_ANT_TAG_LO) | (ant_off == `HDFE_ANT_TAG_HI));
         wire shadow_write = ant_write & in_shadow;
 
@@ -237,14 +264,14 @@ module hdfe_apb_regs #(
         assign meter_ready_clear[a] = meter_status_write & wr_data[`HDFE_METER_READY_BIT];
         assign meter_overrun_clear[a] = meter_status_write & wr_data[`HDFE_METER_OVERRUN_BIT];
 
-        assign req_valid[a] = ctrl_write & ctrl_request & ~ctrl_bad & ~ctrl_flip_bad;
-        assign req_cancel[a] = ctrl_write & ctrl_cancel & ~ctrl_request;
-        assign req_mode[a*`HDFE_MODE_W+:`HDFE_MODE_W] = ctrl_mode;
-        assign req_flip[a] = ctrl_flip;
+        assign req_valid[a] = ctrl_write_reg & ctrl_request_reg & ~ctrl_bad & ~ctrl_flip_bad;
+        assign req_cancel[a] = ctrl_write_reg & ctrl_cancel_reg & ~ctrl_request_reg;
+        assign req_mode[a*`HDFE_MODE_W+:`HDFE_MODE_W] = ctrl_mode_reg;
+        assign req_flip[a] = ctrl_flip_reg;
         assign req_tag[a*`HDFE_TIME_W+:`HDFE_TIME_W] = tag_reg;
-        assign ant_refused[a] = ctrl_write & ctrl_bad;
-        assign ant_flip_refused[a] = ctrl_write & ctrl_flip_bad;
-        assign ant_wr_error[a] = (ctrl_write & (ctrl_bad | ctrl_flip_bad)) |
+        assign ant_refused[a] = ctrl_write_reg & ctrl_bad;
+        assign ant_flip_refused[a] = ctrl_write_reg & ctrl_flip_bad;
+        assign ant_wr_error[a] = (ctrl_write_reg & (ctrl_bad | ctrl_flip_bad)) |
                                  ((tag_write | shadow_write) & busy) | (ant_write & read_only) |
                                  fault_refused;
 
@@ -272,7 +299,9 @@ module hdfe_apb_regs #(
             obs_ant_reg <= {DATA_W{1'b0}};
             meter_len_reg <= `HDFE_DEF_METER_LEN;
             ccdf_reg <= {(BINS * DATA_W) {1'b0}};
+            ctrl_write_reg <= 1'b0;
           end else begin
+            ctrl_write_reg <= setup_ctrl & (ant_sel == a);
             if (shadow_write & ~busy) shadow_reg <= shadow_next;
             if (land_copy[a]) active_reg <= shadow_reg;
             if (tag_write & ~busy) begin
