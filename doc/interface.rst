@@ -194,6 +194,12 @@ are captured from the state before the write. In the second cycle
 ``pslverr`` are zero. Wherever this document refers to the cycle of an
 APB read or write, it means the first cycle of its access phase.
 
+Every access must begin with a setup phase and hold ``paddr``,
+``pwrite``, ``pwdata`` and ``pstrb`` unchanged from its setup phase to its
+end, as APB4 requires. The register file decodes a ``COMMIT_CTRL`` write
+from the values of its setup phase, and the write acts in the first cycle
+of the access phase like any other.
+
 Global registers
 ~~~~~~~~~~~~~~~~
 
