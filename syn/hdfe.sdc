@@ -65,3 +65,31 @@ set_output_delay -max [expr {0.2 * $clk_period}] -clock clk $eng_read_outputs
 set_output_delay -min 0 -clock clk $eng_read_outputs
 set_input_delay -max [expr {0.8 * $clk_period}] -clock clk $eng_read_inputs
 set_input_delay -min $bus_delay_min -clock clk $eng_read_inputs
+
+# commit request path
+# A commit request runs in one cycle from the commit engine's busy and owner
+# flags and the LUT port's busy flag, each a register output, through the
+# register file's request gating (sw_busy, eng_owner and lut_busy to
+# req_valid) into the commit engine's slot and tag compare registers. The
+# register file decodes the bus write a cycle earlier, in the APB setup
+# phase, so no bus input lies on this path. The flags leave their units by
+# 20% of the period, the gating gets the next 20%, and the commit engine
+# keeps the last 60% behind its usual 40% input delay, so the three budgets
+# add up to the cycle. Only the register file, the one unit with request
+# outputs, takes the flags at 20%. The other units that read eng_owner and
+# lut_busy keep the bus delay.
+set flag_outputs [get_ports -quiet -filter "direction == output" {sw_busy eng_owner lut_busy}]
+set req_outputs [get_ports -quiet -filter "direction == output" {
+  req_valid* req_cancel* req_mode* req_flip* req_tag*
+}]
+
+set_output_delay -max [expr {0.8 * $clk_period}] -clock clk $flag_outputs
+set_output_delay -min 0 -clock clk $flag_outputs
+
+if {[llength $req_outputs] > 0} {
+  set flag_inputs [get_ports -quiet -filter "direction == input" {sw_busy* eng_owner* lut_busy*}]
+  set_input_delay -max [expr {0.2 * $clk_period}] -clock clk $flag_inputs
+  set_input_delay -min $bus_delay_min -clock clk $flag_inputs
+  set_output_delay -max [expr {0.6 * $clk_period}] -clock clk $req_outputs
+  set_output_delay -min 0 -clock clk $req_outputs
+}
