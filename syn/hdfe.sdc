@@ -73,23 +73,27 @@ set_input_delay -min $bus_delay_min -clock clk $eng_read_inputs
 # req_valid) into the commit engine's slot and tag compare registers. The
 # register file decodes the bus write a cycle earlier, in the APB setup
 # phase, so no bus input lies on this path. The flags leave their units by
-# 20% of the period, the gating gets the next 20%, and the commit engine
-# keeps the last 60% behind its usual 40% input delay, so the three budgets
-# add up to the cycle. Only the register file, the one unit with request
-# outputs, takes the flags at 20%. The other units that read eng_owner and
-# lut_busy keep the bus delay.
+# 25% of the period, the gating gets the next 25%, and the commit engine
+# takes the requests at 50%, so the three budgets add up to the cycle. Only
+# the register file, the one unit with request outputs, takes the flags at
+# 25%. The other units that read eng_owner and lut_busy keep the bus delay.
 set flag_outputs [get_ports -quiet -filter "direction == output" {sw_busy eng_owner lut_busy}]
 set req_outputs [get_ports -quiet -filter "direction == output" {
   req_valid* req_cancel* req_mode* req_flip* req_tag*
 }]
+set req_inputs [get_ports -quiet -filter "direction == input" {
+  req_valid* req_cancel* req_mode* req_flip* req_tag*
+}]
 
-set_output_delay -max [expr {0.8 * $clk_period}] -clock clk $flag_outputs
+set_output_delay -max [expr {0.75 * $clk_period}] -clock clk $flag_outputs
 set_output_delay -min 0 -clock clk $flag_outputs
+set_input_delay -max [expr {0.5 * $clk_period}] -clock clk $req_inputs
+set_input_delay -min $bus_delay_min -clock clk $req_inputs
 
 if {[llength $req_outputs] > 0} {
   set flag_inputs [get_ports -quiet -filter "direction == input" {sw_busy* eng_owner* lut_busy*}]
-  set_input_delay -max [expr {0.2 * $clk_period}] -clock clk $flag_inputs
+  set_input_delay -max [expr {0.25 * $clk_period}] -clock clk $flag_inputs
   set_input_delay -min $bus_delay_min -clock clk $flag_inputs
-  set_output_delay -max [expr {0.6 * $clk_period}] -clock clk $req_outputs
+  set_output_delay -max [expr {0.5 * $clk_period}] -clock clk $req_outputs
   set_output_delay -min 0 -clock clk $req_outputs
 }
