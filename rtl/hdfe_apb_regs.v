@@ -178,8 +178,8 @@ module hdfe_apb_regs #(
   // commit control fields, taken in the setup phase
   // APB4 holds the address, data and strobes from the setup phase through the
   // access phase, so the commit control write is decoded from the setup phase.
-  // The request outputs then come from flops and the commit engine's busy
-  // flags, and no bus input reaches the commit engine in the same cycle.
+  // The request outputs then come from flops and the busy and owner inputs,
+  // and no bus input reaches the commit engine in the same cycle.
   wire setup_write = s_apb_psel & ~s_apb_penable & s_apb_pwrite & wr_bytes;
   wire setup_ctrl = setup_write & ant_space & (ant_off == `HDFE_ANT_COMMIT_CTRL);
 
