@@ -189,19 +189,21 @@ module hdfe_apb_regs #(
   reg ctrl_flip_reg;
   reg ctrl_byte0_reg;
 
+  // A setup phase is taken in reset as well, so an access whose setup phase
+  // falls in the last reset cycle acts like any other access.
   always @(posedge clk) begin
-    if (~rst_n) begin
-      ctrl_request_reg <= 1'b0;
-      ctrl_cancel_reg <= 1'b0;
-      ctrl_mode_reg <= {`HDFE_MODE_W{1'b0}};
-      ctrl_flip_reg <= 1'b0;
-      ctrl_byte0_reg <= 1'b0;
-    end else if (setup_ctrl) begin
+    if (setup_ctrl) begin
       ctrl_request_reg <= wr_data[`HDFE_CC_REQUEST_BIT];
       ctrl_cancel_reg <= wr_data[`HDFE_CC_CANCEL_BIT];
       ctrl_mode_reg <= wr_data[`HDFE_CC_MODE_LSB+:`HDFE_MODE_W];
       ctrl_flip_reg <= wr_data[`HDFE_CC_FLIP_BIT];
       ctrl_byte0_reg <= s_apb_pstrb[0];
+    end else if (~rst_n) begin
+      ctrl_request_reg <= 1'b0;
+      ctrl_cancel_reg <= 1'b0;
+      ctrl_mode_reg <= {`HDFE_MODE_W{1'b0}};
+      ctrl_flip_reg <= 1'b0;
+      ctrl_byte0_reg <= 1'b0;
     end
   end
 
@@ -291,6 +293,10 @@ module hdfe_apb_regs #(
         end
 
         always @(posedge clk) begin
+          ctrl_write_reg <= setup_ctrl & (ant_sel == a);
+        end
+
+        always @(posedge clk) begin
           if (~rst_n) begin
             shadow_reg <= GRP_RESET;
             active_reg <= GRP_RESET;
@@ -299,9 +305,7 @@ module hdfe_apb_regs #(
             obs_ant_reg <= {DATA_W{1'b0}};
             meter_len_reg <= `HDFE_DEF_METER_LEN;
             ccdf_reg <= {(BINS * DATA_W) {1'b0}};
-            ctrl_write_reg <= 1'b0;
           end else begin
-            ctrl_write_reg <= setup_ctrl & (ant_sel == a);
             if (shadow_write & ~busy) shadow_reg <= shadow_next;
             if (land_copy[a]) active_reg <= shadow_reg;
             if (tag_write & ~busy) begin
