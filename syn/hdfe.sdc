@@ -48,6 +48,30 @@ set_input_delay -min $bus_delay_min -clock clk $stream_inputs
 set_output_delay -max $stream_delay_max -clock clk $stream_outputs
 set_output_delay -min 0 -clock clk $stream_outputs
 
+# capture buffer inputs
+# Every input of the capture buffer is launched by a register elsewhere in
+# the top (the capture unit, the engine or the AXI window), on the same clock
+# tree as the buffer's own registers. An input delay counts from the ideal
+# clock edge, while the buffer's registers and macros capture on their
+# propagated clock, so the minimum input delay of these ports also carries
+# the launching register's insertion delay. 240 ps lies below the earliest
+# register clock that the buffer's own layout has shown at the fast corner
+# (245 ps). Without it the six macros' write data and the request registers
+# show up to 318 ps of hold violation after the clock tree, more than the
+# resizer's buffer limit can repair. The other units keep the plain minimum,
+# which errs on the safe side for hold.
+set capture_latency_min 240
+
+set capture_inputs [get_ports -quiet {
+  bus_block
+  xu_we xu_addr* x_wdata* u_wdata*
+  y_we y_addr* y_wdata*
+  eng_rd_en eng_rd_addr*
+  s_cap_req_valid s_cap_req_write s_cap_req_addr* s_cap_req_wdata* s_cap_req_wen*
+}]
+
+set_input_delay -min [expr {$bus_delay_min + $capture_latency_min}] -clock clk $capture_inputs
+
 # engine register read path
 # A read of an engine register runs in one cycle from the APB address through
 # the engine registers' read select (hdfe_adapt_regs, reg_addr to reg_rdata)
