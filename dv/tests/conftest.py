@@ -86,26 +86,83 @@ def pytest_xdist_make_scheduler(config, log):
     return GroupScheduling(config, log)
 
 
-# longest first: each of these is one closed-loop run of several minutes
-LONG = ("test_loop_idle_ant.py", "test_loop_targets.py")
+# Seconds of one test in the large and the small build, and of a whole unit
+# test file with its bench builds, from the durations of an instrumented run
+# of the whole suite with eight workers. Tests not listed are shorter.
+SECONDS = {
+    "test_idle_dac": (2440, 540),
+    "test_idle_input": (2310, 475),
+    "test_loop_targets": (1080, 250),
+    "test_coef_region_after_abort": (570, 250),
+    "test_rollback_worse_update": (380, 150),
+    "test_halt_refusals": (375, 135),
+    "test_path_reset_on_flip": (360, 120),
+    "test_mode_written_in_run": (355, 125),
+    "test_rollback_limit_written_in_run": (355, 110),
+    "test_margin_written_in_run": (315, 100),
+    "test_bank_changed_while_disabled": (290, 90),
+    "test_halt_rollbacks": (290, 135),
+    "test_dr14_tone_refused": (290, 110),
+    "test_dr4_path_reset_mid_iteration": (270, 130),
+    "test_dr3_claim_through_flip": (270, 120),
+    "test_path_reset_in_evaluation": (260, 110),
+    "test_ceil_written_in_run": (245, 100),
+    "test_refusal_limit_written_in_run": (245, 85),
+    "test_halt_ceiling": (200, 80),
+    "test_accum_exponent": (195, 85),
+    "test_dr13_rollback_blocked_by_commit": (165, 85),
+    "test_abort_phases": (165, 90),
+    "test_halt_saturation": (110, 55),
+    "test_dr7_tables_during_processing": (105, 50),
+    "test_align_receiver": (55, 35),
+    "test_align_err": (55, 35),
+    "test_ccdf_matches_papr": (60, 60),
+}
+SHORT = 5
+UNIT_SECONDS = {
+    "test_unit_accum.py": 400,
+    "test_unit_adapt.py": 370,
+    "test_unit_regs.py": 330,
+    "test_unit_builder.py": 300,
+    "test_unit_solver.py": 300,
+    "test_unit_obs.py": 250,
+    "test_unit_align.py": 200,
+    "test_unit_dpd.py": 120,
+}
+UNIT_SHORT = 60
+
+# groups at least this long are the top-level runs that bound the stage
+CRITICAL = 1500
 
 
-def _rank(item):
-    name = item.path.name
-    if name in LONG:
-        return 0 if _build_of(item) == "large" else 1
-    if name == "test_eng_coef_status.py":
-        return 2
-    if name.startswith("test_unit_"):
-        return 3
-    return 4 if name.startswith("test_loop_") else 5
+def _seconds(item):
+    large, small = SECONDS.get(item.originalname, (SHORT, SHORT))
+    callspec = getattr(item, "callspec", None)
+    build = callspec.params.get("hdfe_build", callspec.params.get("build")) if callspec else None
+    return small if build == "small" else large
 
 
-# The closed-loop target runs are the longest, so they start first and wait
-# for their builds. The coefficient-status runs follow, the unit tests fill
-# the other workers meanwhile, and the other closed-loop runs come next.
+# Tests go out longest group first. The idle-antenna runs of the large build
+# bound the stage, so they start at once and wait for their build. The unit
+# test files come next, because they build their own benches and keep the
+# other workers busy until the top-level builds are done.
 def pytest_collection_modifyitems(config, items):
-    items.sort(key=_rank)
+    groups = {}
+    for index, item in enumerate(items):
+        group = groups.setdefault(_scope(item.nodeid), {"first": index, "seconds": 0, "unit": False})
+        if item.path.name.startswith("test_unit_"):
+            group["unit"] = True
+            group["seconds"] = UNIT_SECONDS.get(item.path.name, UNIT_SHORT)
+        else:
+            group["seconds"] += _seconds(item)
+
+    def key(entry):
+        index, item = entry
+        group = groups[_scope(item.nodeid)]
+        tier = 0 if group["seconds"] >= CRITICAL else 1 if group["unit"] else 2
+        return (tier, -group["seconds"], group["first"], index)
+
+    items[:] = [item for _, item in sorted(enumerate(items), key=key)]
 
 
 def pytest_collection_finish(session):
