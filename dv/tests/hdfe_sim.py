@@ -32,13 +32,16 @@ def tb_cpp_files():
     return sorted(TB_DIR.glob("hdfe_tb_*.cpp"))
 
 
-# the same model as --binary, compiled by make below
+# The same model as --binary, compiled by make below. Verilator's gate
+# optimization is off, because it took 359 of the 425 s of Verilator on the
+# small instrumented build, and the model without it simulates as fast.
 VERILATOR_FLAGS = [
     "--cc",
     "--exe",
     "--main",
     "--timing",
     "--assert",
+    "-fno-gate",
     "-Wno-fatal",
     "--x-initial",
     "unique",
