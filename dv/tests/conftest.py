@@ -131,7 +131,7 @@ UNIT_SECONDS = {
 }
 UNIT_SHORT = 60
 
-# groups at least this long are the top-level runs that bound the stage
+# groups at least this long start ahead of the unit tests
 CRITICAL = 1500
 
 
@@ -143,7 +143,7 @@ def _seconds(item):
 
 
 # Tests go out longest group first. The idle-antenna runs of the large build
-# bound the stage, so they start at once and wait for their build. The unit
+# are the longest, so they start at once and wait for their build. The unit
 # test files come next, because they build their own benches and keep the
 # other workers busy until the top-level builds are done.
 def pytest_collection_modifyitems(config, items):
