@@ -7,8 +7,8 @@ in the layout of ``doc/adaptation.rst``. It is output-stationary. Each
 Gram lane holds one matrix entry for the length of a pass, and every pass
 streams the whole capture once through the basis front end, which
 broadcasts all K basis values of a term to the lanes. At the end of a pass
-the lane sums are rounded to FP32 and written, and the next pass is
-requested.
+the lane sums are rounded to 64-bit matrix words and written, and the
+next pass is requested.
 
 In this document K is ``NUM_COEF``, L is ``NUM_LANES``, G_N = K (K + 1) / 2,
 and ``>>`` is an arithmetic shift (floor), so ``(x + 2^(n-1)) >> n`` rounds
@@ -123,21 +123,40 @@ exponent field of ``z_peak`` (bits 30:23), q is
    q = 3                                    for E_z = 255
 
 Because ``z_peak`` < 2^(E_z - 126), every sample below the peak has
-abs(z) < 2^q. The sign bit and the mantissa of ``z_peak`` are not used.
-The basis value of coefficient c carries the block exponent
-b_c = q (p_c + 1), and u carries none.
+abs(z) < 2^q. The sign bit of ``z_peak`` is not used.
+
+The normalized peak envelope lies between 2^-1 and 1, so the envelope
+powers would lose up to p bits at their peak. Each power p therefore gets
+its own shift s_p, taken from a lower bound f of -log2 of the normalized
+peak envelope in sixteenths. With M_z the mantissa field of ``z_peak``
+(bits 22:0) and n the number of thresholds T_k that M_z exceeds:
+
+.. code-block:: text
+
+   T_k = floor((2^(k/8) - 1) 2^23), k = 0 to 7
+       = 0, 759233, 1587184, 2490070, 3474675, 4548394, 5719292, 6996166
+   f   = min(16 - n, 15)     for E_z - 125 even
+   f   = 8 - n               for E_z - 125 odd
+   f   = 0                   for E_z = 0, E_z = 255, or (E_z - 125) >> 1
+                             outside -14 to 3 (q clamped)
+   s_p = (p f) >> 4          for p = 0 to 7
+
+n is ceil(8 log2(1 + M_z 2^-23)), so f never exceeds the true value, and
+s_p is at most 6. s_0 and s_1 are always zero. The basis value of
+coefficient c carries the block exponent b_c = q (p_c + 1) - s_(p_c),
+and u carries none.
 
 Basis front end
 ---------------
 
 Each stream sample z (I and Q signed, 15 fraction bits) is normalized to
-zn with 17 fraction bits. With s = 2 - q (from -1 to 16), for I and Q
+zn with 17 fraction bits. With d = 2 - q (from -1 to 16), for I and Q
 separately:
 
 .. code-block:: text
 
-   zn = sat18(z << s)            for s >= 0
-   zn = sat18((z + 1) >> 1)      for s = -1
+   zn = sat18(z << d)            for d >= 0
+   zn = sat18((z + 1) >> 1)      for d = -1
 
 where sat18 clamps to -131072 .. 131071. The envelope powers are unsigned
 with 17 fraction bits and clamp at 131071:
@@ -147,12 +166,16 @@ with 17 fraction bits and clamp at 131071:
    P  = zn_I^2 + zn_Q^2                         (34 fraction bits, exact)
    r  = isqrt(P), plus one if P - r^2 > r       (nearest)
    a1 = min(r, 131071)
-   a2 = min((P + 2^16) >> 17, 131071)
-   a3 = (a2 a1 + 2^16) >> 17       a4 = (a2 a2 + 2^16) >> 17
-   a5 = (a4 a1 + 2^16) >> 17       a6 = (a4 a2 + 2^16) >> 17
-   a7 = (a4 a3 + 2^16) >> 17
+   a2 = min((P 2^s_2 + 2^16) >> 17, 131071)
+   a3 = min((a2 a1 2^(s_3 - s_2) + 2^16) >> 17, 131071)
+   a4 = min((a2 a2 2^(s_4 - 2 s_2) + 2^16) >> 17, 131071)
+   a5 = min((a4 a1 2^(s_5 - s_4) + 2^16) >> 17, 131071)
+   a6 = min((a4 a2 2^(s_6 - s_4 - s_2) + 2^16) >> 17, 131071)
+   a7 = min((a4 a3 2^(s_7 - s_4 - s_3) + 2^16) >> 17, 131071)
 
-a3 to a7 cannot exceed 131071. The front end keeps the last eight
+Every extra shift in these lines is 0 or 1, because floor(x + y) - floor(x)
+- floor(y) is, and it is applied to the exact product before the
+rounding. The power a_p stands for abs(zn)^p 2^(s_p). The front end keeps the last eight
 normalized samples with their powers and u in a window, w[j] for the
 sample j steps before the newest, and shifts it once per stream sample, so
 gaps in ``str_valid`` do not change the window. Stream sample t of a pass
@@ -254,12 +277,12 @@ of the five diagonal triangles fill passes 10 to 12:
 The cross lanes finish the cross vector in passes 0 to 10 (large) and 0
 to 6 (small). A term count restarts at every pass.
 
-FP32 conversion
----------------
+Matrix word
+-----------
 
-At the end of a pass every used lane's sums are converted to FP32 with the
-block exponents applied. A sum S (52-bit signed) with exponent E stands
-for S 2^E:
+At the end of a pass every used lane's sums are converted to one 64-bit
+matrix word with the block exponents applied. A sum S (52-bit signed) with
+exponent E stands for S 2^E:
 
 .. list-table::
    :header-rows: 1
@@ -277,7 +300,27 @@ for S 2^E:
      - re (sum of abs(u)^2), E = -34
      - term count of that pass, E = 0
 
-The conversion is exact up to one rounding to nearest even:
+A Gram or cross entry is written in the complex block format. Its two
+parts share one biased exponent X in bits 63:56 and have their own 28-bit
+two's complement mantissas, m_im in bits 55:28 and m_re in bits 27:0. The
+word stands for (m_re + j m_im) 2^(X - 153). The conversion rounds each
+part once:
+
+.. code-block:: text
+
+   S_re = S_im = 0:  word 0
+   otherwise:        h = index of the leading one of max(abs(S_re), abs(S_im))
+                     m = S 2^(26 - h), rounded to nearest even, then
+                         clamped to -2^27 .. 2^27 - 1     (each part)
+                     X = 127 + h + E
+                     X <= 0:  word 0
+                     otherwise {X[7:0], m_im, m_re}
+
+The larger part keeps 27 significant bits. The clamp acts only when a
+positive part rounds up to 2^27, and it then costs one LSB. The entry
+x = K (the energy and the term count, whose scales differ) holds two FP32
+values instead, the real part in bits 31:0 and the imaginary part in bits
+63:32, each rounded from S as follows:
 
 .. code-block:: text
 
@@ -291,8 +334,9 @@ The conversion is exact up to one rounding to nearest even:
                    X >= 255: infinity with the sign of S
                    otherwise sign, X, the 23 bits below the leading one
 
-With the limits above, X lies between -131 and 191, so an infinity cannot
-occur. A flush to zero can occur for very weak captures and high powers.
+With the limits above, X lies between -143 and 191, so neither format can
+overflow. A flush to zero can occur for very weak captures and high
+powers.
 
 Write order and timing
 ----------------------
@@ -303,8 +347,7 @@ While pass 0 streams, it writes zero to every entry from G_N + K + 1 to
 1,023, in rising order. After the last term of a pass has been added, the
 lanes are written in order: Gram lanes 0 to L - 1, then cross lanes 0 to
 3, skipping unused lanes. Gram entry (i, j) goes to address
-j (j + 1) / 2 + i and cross index x to G_N + x. ``mat_wdata`` holds the
-real part in bits 31:0 and the imaginary part in bits 63:32.
+j (j + 1) / 2 + i and cross index x to G_N + x, each as the word above.
 
 The write-back of a pass takes one step a cycle for each of the L + 4
 lanes, used or not, and the write of step s is made 8 cycles after it. The
@@ -372,7 +415,7 @@ Error bound
 -----------
 
 Against the same sums computed in float64 from the same stream samples,
-the FP32 entries are bounded as follows. Let N = 16,249 terms and
+the matrix entries are bounded as follows. Let N = 16,249 terms and
 
 .. code-block:: text
 
@@ -385,8 +428,8 @@ product, each at most half an LSB, and the clamps at 131071. Then
 .. code-block:: text
 
    abs(G[i][j] - Gf[i][j]) <= e_i sqrt(N Gf[j][j]) + e_j sqrt(N Gf[i][i])
-                              + N e_i e_j + 2^-23 sqrt(Gf[i][i] Gf[j][j]) + 2^-126
-   abs(b[x] - bf[x])       <= e_x sqrt(N U) + 2^-23 sqrt(Gf[x][x] U) + 2^-126
+                              + N e_i e_j + 2^-26 sqrt(Gf[i][i] Gf[j][j]) + 2^-126
+   abs(b[x] - bf[x])       <= e_x sqrt(N U) + 2^-26 sqrt(Gf[x][x] U) + 2^-126
    abs(U' - U)             <= 2^-23 U
 
 where Gf, bf and U (the sum of abs(u)^2) are the float64 values. The

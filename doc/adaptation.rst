@@ -107,9 +107,8 @@ coefficient of value 1 on the centre taps at power 0) means u = z.
 Matrix and coefficient memory
 -----------------------------
 
-``hdfe_adapt_mat`` holds 1,024 matrix entries and 64 coefficient entries,
-each a complex FP32 value in 64 bits (real part in bits 31:0, imaginary
-part in bits 63:32). With K = ``NUM_COEF`` and G_N = K (K + 1) / 2:
+``hdfe_adapt_mat`` holds 1,024 matrix entries and 64 coefficient entries
+of 64 bits each. With K = ``NUM_COEF`` and G_N = K (K + 1) / 2:
 
 .. list-table::
    :header-rows: 1
@@ -117,17 +116,29 @@ part in bits 63:32). With K = ``NUM_COEF`` and G_N = K (K + 1) / 2:
    * - entry
      - contents
    * - j (j + 1) / 2 + i, for 0 <= i <= j < K
-     - Gram entry G[i][j] = sum over t of conj(phi_i(t)) phi_j(t)
+     - Gram entry G[i][j] = sum over t of conj(phi_i(t)) phi_j(t), complex
+       block format
    * - G_N + i, for 0 <= i < K
-     - cross entry b[i] = sum over t of conj(phi_i(t)) u(t - 4)
+     - cross entry b[i] = sum over t of conj(phi_i(t)) u(t - 4), complex
+       block format
    * - G_N + K
-     - sum of abs(u(t - 4))^2 (real part) and the number of terms
-       (imaginary part), both FP32
+     - sum of abs(u(t - 4))^2 (real part, bits 31:0) and the number of
+       terms (imaginary part, bits 63:32), both FP32
    * - other entries up to 1,023
      - zero after every accumulation
    * - coefficient c, for 0 <= c < K
-     - solution w[c] of the last accepted solve; entries K to 62 read zero
-       and entry 63 is the coefficient status word (``doc/interface.rst``)
+     - solution w[c] of the last accepted solve, complex FP32 (real part
+       in bits 31:0, imaginary part in bits 63:32); entries K to 62 read
+       zero and entry 63 is the coefficient status word
+       (``doc/interface.rst``)
+
+The complex block format keeps the Gram matrix precise enough for a solve
+without loading in software. Its two parts share one biased exponent X in
+bits 63:56 and have their own 28-bit two's complement mantissas, m_im in
+bits 55:28 and m_re in bits 27:0. The word stands for
+(m_re + j m_im) 2^(X - 153), and the word 0 for zero. X is at least 1 in
+every other word, and the larger part has 27 significant bits
+(``doc/accumulator.rst``).
 
 The values are true values, with every block exponent applied, in units
 where a sample of full scale has magnitude one. The least-squares problem

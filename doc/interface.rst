@@ -1220,7 +1220,8 @@ protocol requires.
    * - 0x200000 + 0x2000 a + 0x1000 b + 0x100 k
      - LUT k of bank b of antenna a, entry j at 4 j
    * - 0x300000 to 0x301FFF
-     - matrix memory, entry e at 8 e (read only)
+     - matrix memory, entry e at 8 e (read only), in the formats of
+       ``doc/adaptation.rst``
    * - 0x302000 to 0x3021FF
      - coefficients of the last accepted solve, coefficient c at 8 c, and
        the coefficient status word at 0x3021F8 (read only)

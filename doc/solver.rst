@@ -100,7 +100,12 @@ Algorithm
 ---------
 
 K is ``NUM_COEF`` (40 large, 24 small), G is the Gram matrix, b the cross
-vector and E and N the energy and term count of entry G_N + K. The
+vector and E and N the energy and term count of entry G_N + K. The solver
+reads G and b in the complex block format of ``doc/adaptation.rst`` and
+rounds each part once to FP32 as it reads it: m 2^(X - 153) is rounded to
+24 significant bits, to nearest even, and a result below 2^-126 after
+that rounding becomes zero of the sign of m (+0 for m = 0). Every later
+use of an entry sees this FP32 value. E and N are FP32 already. The
 solver runs these steps in order, and FP32 results follow this order of
 operations. A refusal ends the solve at once.
 
@@ -176,8 +181,8 @@ through combinations with large coefficients, the kind that
 approximates one power of a wide-ranging envelope by the others, so eps
 ||x||^2 keeps their pivots far above it.
 
-The load also bounds the effect of rounding. The FP32 matrix memory holds
-every entry of A to a relative 2^-24, which alone moves the unloaded
+The load also bounds the effect of rounding. The solver holds every entry
+of A to a relative 2^-24 after its rounding to FP32, which alone moves the unloaded
 smallest pivot of a modulated capture by up to 5.6e-6, more than that
 pivot itself (1.3e-6 to 5.7e-6 for K = 40 in the captures below). No threshold on
 the unloaded matrix can then separate good captures from degenerate

@@ -314,6 +314,10 @@
 `define HDFE_MAT_ADDR_W      11
 `define HDFE_COEF_WORDS      64
 `define HDFE_MAT_ENTRY_W     64
+`define HDFE_MAT_MANT_W      28
+`define HDFE_MAT_EXP_LSB     56
+`define HDFE_MAT_IM_LSB      28
+`define HDFE_MAT_EXP_OFFSET  153
 `define HDFE_WIN_COEF_STATUS 24'h3021f8
 `define HDFE_COEF_STATUS     63
 `define HDFE_COEF_SEQ_W      16
