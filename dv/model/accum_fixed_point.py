@@ -39,7 +39,7 @@ def ranges(case):
     q = accum.block_exponent(case.peak_bits)
     zn_i = accum.normalize(case.z_i, q)
     zn_q = accum.normalize(case.z_q, q)
-    pows = accum.envelope_powers(zn_i, zn_q)
+    pows = accum.envelope_powers(zn_i, zn_q, accum.power_shifts(case.peak_bits))
     phi_i, phi_q, u_i, u_q, _ = accum.basis(case)
     rows = [("zn", "I, Q", SLOT_W, int(max(np.max(np.abs(zn_i)), np.max(np.abs(zn_q)))), True)]
     rows.append(("power", "zn_I^2 + zn_Q^2", 36, int(np.max(zn_i * zn_i + zn_q * zn_q)), False))
@@ -72,7 +72,7 @@ def decibels(values):
 def errors(case, count):
     """Entry errors against float64, relative to sqrt(G[i][i] G[j][j]), and the fit they give."""
     words = accum.expected_matrix(case)
-    values = accum.words_to_complex(words)
+    values = accum.words_to_complex(words, count)
     gram, cross, norm = accum.float_reference(case)
     entries = count * (count + 1) // 2
     fixed_gram = hermitian(values, count)

@@ -394,7 +394,7 @@ class AdaptLoop:
         found = align.align(*words)
         result = accum.accumulate(found.z, found.u, found.z_peak, self.table.map_words(), self.table.delay_words(),
                                   self.build)
-        gram, cross = matrix_system(result.complex_entries(), self.table.num_coef)
+        gram, cross = matrix_system(result.solver_entries(), self.table.num_coef)
         return np.linalg.solve(gram, cross)
 
     def run(self, iterations=5):

@@ -133,8 +133,13 @@ def fp32(bits):
 
 
 def entries_complex(pairs):
-    """Matrix or coefficient entries (real bits, imaginary bits) as complex."""
+    """Coefficient entries (real bits, imaginary bits) as complex."""
     return np.array([fp32(real) + 1j * fp32(imag) for real, imag in pairs])
+
+
+def matrix_complex(pairs, num_coef):
+    """Matrix entries (bits 31:0, bits 63:32) as complex values after the solver's rounding to FP32."""
+    return accum.solver_entries(pairs, num_coef)
 
 
 def load_of(gram, delta_bits):
@@ -269,13 +274,14 @@ class SolverOutcome:
 
 
 def solver_outcome(entries, num_coef, delta_bits, pivot_bits, min_e_bits, min_n):
-    """Refusal reason of the solver for matrix entries (real bits, imaginary bits), 0 when accepted.
+    """Refusal reason of the solver for matrix entries (bits 31:0, bits 63:32), 0 when accepted.
 
     pivot is the index of the failing pivot of the check factorization, and
     scaled the smallest scaled pivot d_i / G[i][i] of the loaded check
     matrix, up to the failing one.
     """
-    values = np.array([(real, imag) for real, imag in entries[:1024]], dtype=np.uint32).view(np.float32)
+    pairs = accum.solver_pairs(entries[:accum.fp32_entry(num_coef) + 1], num_coef)
+    values = np.array(pairs, dtype=np.uint32).view(np.float32)
     values = flush32(values)
     gram_n = num_coef * (num_coef + 1) // 2
     energy, terms = values[gram_n + num_coef]
@@ -510,7 +516,7 @@ def solver_case_path(build):
 
 
 def write_solver_cases(build, path=None):
-    """Matrix images of SOLVER_CASES and SOLVER_TONES, the used entries as FP32 bit pairs."""
+    """Matrix images of SOLVER_CASES and SOLVER_TONES, the used entries as (bits 31:0, bits 63:32) pairs."""
     num_coef = adapt.TABLES[build].num_coef
     used = num_coef * (num_coef + 1) // 2 + num_coef + 1
     found = []

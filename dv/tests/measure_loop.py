@@ -447,7 +447,7 @@ def check_solve(result, step, delta_bits):
     table = result.run.table
     phi = adapt.basis(z, table)
     goal = adapt.target(u)
-    entries = model_loop.entries_complex(result.matrix(label))
+    entries = model_loop.matrix_complex(result.matrix(label), table.num_coef)
     gram, _ = adapt.matrix_system(entries, table.num_coef)
     mu = model_loop.load_of(gram, delta_bits)
     reference = model_loop.reference_solve(phi, goal, mu)
@@ -480,7 +480,7 @@ def residual_rise(result, step, delta_bits):
     u = (found.u[0] + 1j * found.u[1]) / 32768.0
     phi = adapt.basis(z, result.run.table)
     goal = adapt.target(u)
-    entries = model_loop.entries_complex(result.matrix(f"{step}"))
+    entries = model_loop.matrix_complex(result.matrix(f"{step}"), result.run.table.num_coef)
     gram, _ = adapt.matrix_system(entries, result.run.table.num_coef)
     reference = model_loop.reference_solve(phi, goal, model_loop.load_of(gram, delta_bits))
     coefs, _ = result.coefs(f"{step}")

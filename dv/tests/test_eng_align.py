@@ -250,8 +250,7 @@ def check_step(run, result, step):
         first = wrong[0]
         problems.append(
             f"matrix: {len(wrong)} entries differ, first {first}: "
-            f"{entries[first][0]:08x} {entries[first][1]:08x}, model "
-            f"{result_accum.entries[first][0]:08x} {result_accum.entries[first][1]:08x}"
+            f"{accum.join_pair(entries[first]):016x}, model {accum.join_pair(result_accum.entries[first]):016x}"
         )
     if seen["ENG_PASSES"] != passes(run.build):
         problems.append(f"ENG_PASSES {seen['ENG_PASSES']}, expected {passes(run.build)}")

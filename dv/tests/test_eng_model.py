@@ -58,6 +58,42 @@ def test_pack_and_fp32():
     assert accum.to_fp32(-1, -130) == 0x8000_0000
 
 
+def test_matrix_word():
+    """Complex block words of doc/accumulator.rst and the solver's FP32 reading of doc/solver.rst."""
+    def word(exponent, real, imag):
+        return (exponent << 56) | ((imag % (1 << 28)) << 28) | (real % (1 << 28))
+
+    assert accum.block_word(0, 0, 5) == 0
+    assert accum.block_word(1, 0, 0) == word(127, 1 << 26, 0)
+    assert accum.block_word(0, -1, 0) == word(127, 0, -(1 << 26))
+    assert accum.block_word((1 << 28) + 2, 2, -2) == word(153, 1 << 26, 0)
+    assert accum.block_word((1 << 28) + 6, -(1 << 27) - 2, -2) == word(153, (1 << 26) + 2, -(1 << 25))
+    assert accum.block_word((1 << 28) - 1, 0, -28) == word(126, (1 << 27) - 1, 0)
+    assert accum.block_word(-((1 << 28) - 1), 0, -28) == word(126, -(1 << 27), 0)
+    assert accum.block_word(1, 1, -127) == 0
+    assert accum.block_word(1, 1, -126) == word(1, 1 << 26, 1 << 26)
+    assert accum.block_value(word(127, 1 << 26, -(1 << 25))) == complex(1.0, -0.5)
+    assert accum.block_fp32(word(1, (1 << 26) - 1, -((1 << 26) - 2))) == (0x0080_0000, 0x8080_0000)
+    assert accum.block_fp32(word(1, (1 << 26) - 3, -((1 << 26) - 3))) == (0, 0x8000_0000)
+    assert accum.block_fp32(word(127, (1 << 26) + 12, -((1 << 26) + 4))) == (0x3F80_0002, 0xBF80_0000)
+    assert accum.block_fp32(word(127, (1 << 27) - 1, 0)) == (0x4000_0000, 0)
+    assert accum.block_fp32(word(254, 0, (1 << 27) - 8)) == (0, 0x7F7F_FFFF)
+
+
+def test_power_shifts():
+    assert accum.SHIFT_THRESHOLDS == tuple(int(np.floor((2.0 ** (k / 8) - 1) * 2**23)) for k in range(8))
+    assert accum.power_shifts(0x3F80_0000) == [0, 0, 1, 2, 3, 4, 5, 6]
+    assert accum.power_shifts(0x3F80_0000 | 759233) == [0, 0, 1, 2, 3, 4, 5, 6]
+    assert accum.power_shifts(0x3F80_0000 | 759234) == [0, 0, 1, 2, 3, 4, 5, 6]
+    assert accum.power_shifts(0x3F80_0000 | 1587185) == [0, 0, 1, 2, 3, 4, 4, 5]
+    assert accum.power_shifts(0x4000_0000) == [0, 0, 1, 1, 2, 2, 3, 3]
+    assert accum.power_shifts(0x4000_0000 | 6996167) == [0] * 8
+    assert accum.power_shifts(0x3FFF_FFFF) == [0, 0, 1, 1, 2, 2, 3, 3]
+    assert accum.power_shifts(0x407F_FFFF) == [0] * 8
+    for bits in (0, 0x7F80_0000, 0x2180_0000, 0xC500_0000):
+        assert accum.power_shifts(bits) == [0] * 8
+
+
 def test_entry_sequence():
     for build, expected in (("large", 13), ("small", 10)):
         params = accum.BUILDS[build]

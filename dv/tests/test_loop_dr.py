@@ -72,7 +72,7 @@ def test_dr14_tone_refused(sim, hdfe_build):
         if coefs != (result.outdir / f"coef_start_a{ant}.txt").read_text():
             problems.append(f"step {step}: the coefficient region changed after a refusal")
     # the stimulus is rank one in the model as well
-    entries = ml.model_loop.entries_complex(result.matrix("1"))
+    entries = ml.model_loop.matrix_complex(result.matrix("1"), run.table.num_coef)
     gram, _ = ml.adapt.matrix_system(entries, run.table.num_coef)
     print(f"smallest scaled pivots of the tone matrix: {sorted(ml.model_loop.scaled_pivots(gram))[:3]}")
     assert not problems, "\n".join(problems)

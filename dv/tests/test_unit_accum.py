@@ -1,6 +1,7 @@
 import math
 import os
 import sys
+from fractions import Fraction
 from pathlib import Path
 
 import numpy as np
@@ -60,6 +61,22 @@ def block_exponent(peak_bits):
     return max(-14, min(3, (field - 125) >> 1))
 
 
+def shift_thresholds():
+    return [math.floor((2.0 ** (k / 8) - 1) * 2**23) for k in range(8)]
+
+
+def power_shifts(peak_bits):
+    """s_p for p = 0 to 7 from the exponent and mantissa of z_peak."""
+    field = (peak_bits >> 23) & 0xFF
+    half = (field - 125) >> 1
+    if field == 0 or field == 255 or half < -14 or half > 3:
+        sixteenths = 0
+    else:
+        count = len([t for t in shift_thresholds() if (peak_bits & 0x7FFFFF) > t])
+        sixteenths = min(16 - count, 15) if (field - 125) % 2 == 0 else 8 - count
+    return [(p * sixteenths) >> 4 for p in range(8)]
+
+
 def normalize(part, q):
     shift = 2 - q
     value = part << shift if shift >= 0 else (part + 1) >> 1
@@ -71,12 +88,13 @@ def nearest_root(power):
     return roots + (power - roots * roots > roots)
 
 
-def envelope_powers(zn_i, zn_q):
+def envelope_powers(zn_i, zn_q, shifts):
     power = zn_i * zn_i + zn_q * zn_q
-    pows = {1: np.minimum(nearest_root(power), LIMIT), 2: np.minimum((power + HALF) >> 17, LIMIT)}
+    pows = {1: np.minimum(nearest_root(power), LIMIT), 2: np.minimum((power * 2 ** shifts[2] + HALF) >> 17, LIMIT)}
 
     def times(a, b):
-        return (pows[a] * pows[b] + HALF) >> 17
+        gain = 2 ** (shifts[a + b] - shifts[a] - shifts[b])
+        return np.minimum((pows[a] * pows[b] * gain + HALF) >> 17, LIMIT)
 
     pows[3] = times(2, 1)
     pows[4] = times(2, 2)
@@ -89,16 +107,17 @@ def envelope_powers(zn_i, zn_q):
 def basis(case):
     """Fixed-point basis values (K x terms, I and Q), U and block exponents."""
     q = block_exponent(case.peak_bits)
+    shifts = power_shifts(case.peak_bits)
     zn_i = normalize(case.z_i, q)
     zn_q = normalize(case.z_q, q)
-    pows = envelope_powers(zn_i, zn_q)
+    pows = envelope_powers(zn_i, zn_q, shifts)
     terms = np.arange(FIRST_TERM, SAMPLES)
     count = len(case.coefs)
     phi_i = np.zeros((count, len(terms)), dtype=np.int64)
     phi_q = np.zeros((count, len(terms)), dtype=np.int64)
     exps = np.zeros(count, dtype=np.int64)
     for c, (lut, power) in enumerate(case.coefs):
-        exps[c] = q * (power + 1)
+        exps[c] = q * (power + 1) - shifts[power]
         if lut >= case.num_lut:
             continue
         m, e = case.delays[lut]
@@ -136,6 +155,33 @@ def fp32(total, exponent):
     return sign | (biased << 23) | (mantissa & 0x7FFFFF)
 
 
+def matrix_word(re, im, exponent):
+    """Complex block word: shared exponent in 63:56, m_im in 55:28, m_re in 27:0."""
+    re, im = int(re), int(im)
+    if re == 0 and im == 0:
+        return 0
+    lead = max(abs(re), abs(im)).bit_length() - 1
+    biased = 127 + lead + exponent
+    if biased <= 0:
+        return 0
+    word = biased << 56
+    for part, lsb in ((re, 0), (im, 28)):
+        scaled = Fraction(part, 2 ** (lead - 26)) if lead > 26 else Fraction(part * 2 ** (26 - lead))
+        mantissa = round(scaled)
+        mantissa = min(mantissa, (1 << 27) - 1)
+        word |= (mantissa % (1 << 28)) << lsb
+    return word
+
+
+def word_value(word):
+    """Complex value of a block word."""
+    def signed(field):
+        return field - (1 << 28) if field >= 1 << 27 else field
+
+    scale = 2.0 ** (((word >> 56) & 0xFF) - 153)
+    return complex(signed(word & 0xFFFFFFF) * scale, signed((word >> 28) & 0xFFFFFFF) * scale)
+
+
 def entry_order(num_coef, lanes):
     tile = 1
     while 4 * tile * tile <= lanes:
@@ -163,10 +209,10 @@ def expected_matrix(case):
     for j in range(count):
         for i in range(j + 1):
             exponent = int(exps[i] + exps[j]) - 34
-            words[j * (j + 1) // 2 + i] = fp32(gram_re[i, j], exponent) | (fp32(gram_im[i, j], exponent) << 32)
+            words[j * (j + 1) // 2 + i] = matrix_word(gram_re[i, j], gram_im[i, j], exponent)
     for x in range(count):
         exponent = int(exps[x]) - 34
-        words[entries + x] = fp32(cross_re[x], exponent) | (fp32(cross_im[x], exponent) << 32)
+        words[entries + x] = matrix_word(cross_re[x], cross_im[x], exponent)
     norm = int(np.sum(u_i * u_i + u_q * u_q))
     words[entries + count] = fp32(norm, -34) | (fp32(SAMPLES - FIRST_TERM, 0) << 32)
     return words
@@ -186,11 +232,13 @@ def float_reference(case):
     return np.conj(phi) @ phi.T, np.conj(phi) @ target, float(np.sum(np.abs(target) ** 2))
 
 
-def words_to_complex(words):
-    words = np.asarray(words, dtype=np.uint64)
-    real = (words & np.uint64(0xFFFFFFFF)).astype(np.uint32).view(np.float32)
-    imag = (words >> np.uint64(32)).astype(np.uint32).view(np.float32)
-    return real.astype(np.float64) + 1j * imag.astype(np.float64)
+def words_to_complex(words, count):
+    """Block words as complex values, entry G_N + K as two FP32 values."""
+    energy = count * (count + 1) // 2 + count
+    values = np.array([word_value(word) for word in words])
+    pair = np.array([words[energy] & 0xFFFFFFFF, words[energy] >> 32], dtype=np.uint32).view(np.float32)
+    values[energy] = complex(float(pair[0]), float(pair[1]))
+    return values
 
 
 # stimulus
@@ -408,12 +456,14 @@ def test_accum(simulator, name, seed):
 def error_bounds(case, gram_diag, norm):
     """Bound on the difference from float64 of every Gram and cross entry."""
     q = block_exponent(case.peak_bits)
+    shifts = power_shifts(case.peak_bits)
     terms = SAMPLES - FIRST_TERM
-    eps = np.array([math.sqrt(2) * BASIS_ERROR[power] * 2.0 ** (q * (power + 1) - 18) for _, power in case.coefs])
+    eps = np.array([math.sqrt(2) * BASIS_ERROR[power] * 2.0 ** (q * (power + 1) - shifts[power] - 18)
+                    for _, power in case.coefs])
     root = np.sqrt(terms * np.maximum(gram_diag, 0))
     gram = np.outer(eps, root) + np.outer(root, eps) + terms * np.outer(eps, eps)
-    gram += 2.0**-23 * np.sqrt(np.outer(gram_diag, gram_diag)) + FLUSH
-    cross = eps * math.sqrt(terms * norm) + 2.0**-23 * np.sqrt(gram_diag * norm) + FLUSH
+    gram += 2.0**-26 * np.sqrt(np.outer(gram_diag, gram_diag)) + FLUSH
+    cross = eps * math.sqrt(terms * norm) + 2.0**-26 * np.sqrt(gram_diag * norm) + FLUSH
     return gram, cross
 
 
@@ -422,7 +472,7 @@ def check_float(case, got, count):
     gram, cross, norm = float_reference(case)
     diag = np.real(np.diag(gram))
     gram_bound, cross_bound = error_bounds(case, diag, norm)
-    values = words_to_complex(got)
+    values = words_to_complex(got, count)
     over = []
     ratio = 0.0
     for j in range(count):

@@ -7,6 +7,7 @@ from pathlib import Path
 import numpy as np
 import pytest
 
+import hdfe_model_accum as accum
 import hdfe_model_loop as model_loop
 import hdfe_sim
 
@@ -100,26 +101,24 @@ def image(phi, target, terms=None, energy=None):
     for index, value in enumerate(words):
         if index >= MAT_WORDS:
             bits.append(MARK)
-        else:
+        elif index == gram_n + num_coef:
             value = complex(value)
             bits.append((f32_bits(value.imag) << 32) | f32_bits(value.real))
+        else:
+            bits.append(accum.complex_to_word(value))
     return bits
 
 
 def gram_from_image(bits, num_coef):
-    """Gram matrix and cross vector as the solver sees them, in float64."""
-    def value(word):
-        re = np.uint32(word & 0xFFFFFFFF).view(np.float32)
-        im = np.uint32(word >> 32).view(np.float32)
-        return complex(float(re), float(im))
+    """Gram matrix and cross vector as the solver sees them after its rounding to FP32, in float64."""
+    values = accum.solver_entries([accum.split_word(word) for word in bits[:MAT_WORDS]], num_coef)
     gram = np.zeros((num_coef, num_coef), dtype=complex)
     for j in range(num_coef):
         for i in range(j + 1):
-            gram[i, j] = value(bits[j * (j + 1) // 2 + i])
+            gram[i, j] = values[j * (j + 1) // 2 + i]
             gram[j, i] = np.conj(gram[i, j])
     gram_n = num_coef * (num_coef + 1) // 2
-    cross = np.array([value(bits[gram_n + i]) for i in range(num_coef)])
-    return gram, cross
+    return gram, values[gram_n:gram_n + num_coef]
 
 
 def build_once(command, obj, sources):
@@ -366,15 +365,18 @@ def test_solver_few_terms(simulator):
 
 @pytest.mark.parametrize("where", ["offdiag", "cross", "overflow"])
 def test_solver_nonfinite(simulator, where):
+    """A block word cannot hold an infinity or a NaN, so huge finite entries overflow the solve instead."""
     num_coef, binary = simulator
     rng = np.random.default_rng(16)
     phi, target = problem(rng, num_coef)
     bits = image(phi, target)
     delta = DELTA
     if where == "offdiag":
-        bits[3 * 4 // 2 + 1] = (f32_bits(0.0) << 32) | 0x7F800000
+        # R[1][3] squared overflows in the update of pivot 3
+        bits[3 * 4 // 2 + 1] = accum.complex_to_word(1e37)
     elif where == "cross":
-        bits[num_coef * (num_coef + 1) // 2 + 2] = 0x7FC00000
+        # the forward solution of coefficient 2 near 1e38 overflows in the update of y
+        bits[num_coef * (num_coef + 1) // 2 + 2] = accum.complex_to_word(complex(3e38, -3e38))
     else:
         delta = 3.0e38
     refused, reason, _, writes, out = run(binary, f"k{num_coef}_nonfinite_{where}", bits, delta=delta)
@@ -530,12 +532,10 @@ def copied(bits, num_coef, target, source, factor):
     out = list(bits)
     for j in range(num_coef):
         for i in range(j + 1):
-            value = complex(gram[i, j])
-            out[j * (j + 1) // 2 + i] = (f32_bits(value.imag) << 32) | f32_bits(value.real)
+            out[j * (j + 1) // 2 + i] = accum.complex_to_word(gram[i, j])
     first = num_coef * (num_coef + 1) // 2
     for i in range(num_coef):
-        value = complex(cross[i])
-        out[first + i] = (f32_bits(value.imag) << 32) | f32_bits(value.real)
+        out[first + i] = accum.complex_to_word(cross[i])
     return out
 
 
@@ -593,22 +593,33 @@ def diagonal_image(num_coef, diagonal=1.0, cross=0.5 - 0.25j, energy=100.0, term
     """Identity-like Gram matrix with the given diagonal, every off-diagonal entry zero."""
     words = [0] * MAT_WORDS
     for i in range(num_coef):
-        words[i * (i + 1) // 2 + i] = f32_bits(diagonal)
+        words[i * (i + 1) // 2 + i] = accum.complex_to_word(diagonal)
     gram_n = num_coef * (num_coef + 1) // 2
     for i in range(num_coef):
-        words[gram_n + i] = (f32_bits(complex(cross).imag) << 32) | f32_bits(complex(cross).real)
+        words[gram_n + i] = accum.complex_to_word(cross)
     words[gram_n + num_coef] = (f32_bits(terms) << 32) | f32_bits(energy)
     return words + [MARK] * COEF_WORDS
 
 
 def set_word(bits, address, real=None, imag=None):
-    """One matrix word with its real or imaginary bits replaced."""
+    """The FP32 entry G_N + K with its real or imaginary bits replaced."""
     word = bits[address]
     if real is not None:
         word = (word & ~0xFFFFFFFF) | real
     if imag is not None:
         word = (word & 0xFFFFFFFF) | (imag << 32)
     bits[address] = word
+
+
+def block(exponent, real=0, imag=0):
+    """Block word of the biased exponent and the two signed 28-bit mantissas."""
+    mask = (1 << accum.MANTISSA_BITS) - 1
+    return (exponent << 56) | ((imag & mask) << accum.MANTISSA_BITS) | (real & mask)
+
+
+def set_entry(bits, address, value):
+    """A Gram or cross entry replaced by the block word of a complex value."""
+    bits[address] = accum.complex_to_word(value)
 
 
 def gram_address(i, j):
@@ -634,28 +645,27 @@ def edge_case(name, num_coef):
     elif name == "energy_inf":
         set_word(bits, count, real=0xFF800000)
         wanted = REFUSE_NONFINITE
-    elif name == "diagonal_inf":
-        set_word(bits, diagonal_address(num_coef // 2), real=0x7F800000)
+    elif name == "diagonal_huge":
+        # two diagonal entries of 1.5 2^127, far above what the accumulator writes, so the trace overflows
+        bits[diagonal_address(num_coef // 2)] = block(254, real=3 << 25)
+        bits[diagonal_address(num_coef - 1)] = block(254, real=3 << 25)
         wanted = REFUSE_NONFINITE
-    elif name == "diagonal_nan":
-        set_word(bits, diagonal_address(num_coef - 1), real=0xFFC00001)
-        wanted = REFUSE_NONFINITE
-    elif name == "diagonal_imag_nan":
-        # the imaginary part of a diagonal entry is an input entry and is scaled by the check load
-        set_word(bits, diagonal_address(3), imag=0x7FC00000)
+    elif name == "diagonal_imag_huge":
+        # the imaginary part of a diagonal entry is the largest finite FP32 value, and its check load overflows
+        bits[diagonal_address(3)] = block(254, real=1 << 20, imag=(1 << 27) - 8)
         wanted = REFUSE_NONFINITE
     elif name == "diagonal_subnormal":
-        # taken as zero, so pivot 2 is zero
-        set_word(bits, diagonal_address(2), real=0x00400000)
+        # 2^-127 is taken as zero, so pivot 2 is zero
+        bits[diagonal_address(2)] = block(1, real=1 << 25)
         wanted = REFUSE_SINGULAR
     elif name == "diagonal_tiny":
         # a normal pivot below 2^-125
-        set_word(bits, diagonal_address(1), real=f32_bits(2.0**-126 * 1.5))
+        bits[diagonal_address(1)] = block(1, real=3 << 25)
         wanted = REFUSE_SINGULAR
     elif name == "solve_pivot_tiny":
         # a small negative load takes pivot 4 of the solve from 2^-120 to 0.75 2^-125, after the check passed
         small = np.float32(2.0**-120)
-        set_word(bits, diagonal_address(4), real=f32_bits(small))
+        set_entry(bits, diagonal_address(4), float(small))
         trace = np.float32(0.0)
         for i in range(num_coef):
             trace = np.float32(trace + (small if i == 4 else np.float32(1.0)))
@@ -671,14 +681,14 @@ def edge_case(name, num_coef):
         wanted = REFUSE_NONFINITE
     elif name == "update_overflow":
         # R[0][1] = G[0][1] / sqrt(G[0][0]) is near 1e35, so its square overflows in the update of pivot 1
-        set_word(bits, diagonal_address(0), real=f32_bits(1e-30))
-        set_word(bits, gram_address(0, 1), real=f32_bits(1e20))
+        set_entry(bits, diagonal_address(0), 1e-30)
+        set_entry(bits, gram_address(0, 1), 1e20)
         wanted = REFUSE_NONFINITE
     elif name == "solution_overflow":
         # the forward solution y = 1e35 is finite, and w = r y = 1e45 overflows in the back substitution
         for i in range(num_coef):
-            set_word(bits, diagonal_address(i), real=f32_bits(1e-20))
-        set_word(bits, gram_n + 6, real=f32_bits(1e25))
+            set_entry(bits, diagonal_address(i), 1e-20)
+        set_entry(bits, gram_n + 6, complex(1e25, -0.25))
         settings = {"delta": 0.0, "min_energy": 1e-30}
         wanted = REFUSE_NONFINITE
     elif name in ("pivot_infinite", "pivot_nan"):
@@ -703,17 +713,29 @@ def edge_case(name, num_coef):
         set_word(bits, count, real=f32_bits(-5.0))
         wanted = REFUSE_EMPTY
     elif name == "diagonal_negative":
-        set_word(bits, diagonal_address(num_coef - 3), real=f32_bits(-1.0))
+        set_entry(bits, diagonal_address(num_coef - 3), -1.0)
         wanted = REFUSE_SINGULAR
     elif name == "subnormal_entries":
-        # subnormal off-diagonal and cross entries are taken as zero and the solve is accepted
-        set_word(bits, gram_address(3, 5), real=0x00000001, imag=0x80700000)
-        set_word(bits, gram_n + 7, real=0x80000003, imag=0x007FFFFF)
+        # off-diagonal and cross entries below 2^-126 after the rounding to FP32 are taken as zero
+        bits[gram_address(3, 5)] = block(1, real=1, imag=-(1 << 25))
+        bits[gram_n + 7] = block(1, real=-3, imag=(1 << 26) - 3)
+        wanted = 0
+    elif name == "rounded_to_normal":
+        # cross parts just below 2^-126 that round up to it: w = 2^-126 without a load, or zero if flushed
+        bits[gram_n + 5] = block(1, real=(1 << 26) - 1, imag=-((1 << 26) - 2))
+        settings = {"delta": 0.0}
+        wanted = 0
+    elif name == "rounded_mantissa":
+        # 27-bit mantissas rounded to 24 bits: a tie to even up, a tie to even down, and a carry
+        set_entry(bits, diagonal_address(2), 1.0)
+        bits[gram_n + 2] = block(127, real=(1 << 26) + 12, imag=-((1 << 26) + 4))
+        bits[gram_n + 3] = block(127, real=(1 << 27) - 1, imag=-((1 << 27) - 5))
+        settings = {"delta": 0.0}
         wanted = 0
     elif name == "tiny_accepted":
         # pivots of 2^-124 pass both factorizations, with the check load and the thresholds flushed to zero
         for i in range(num_coef):
-            set_word(bits, diagonal_address(i), real=f32_bits(2.0**-124))
+            set_entry(bits, diagonal_address(i), 2.0**-124)
         settings = {"delta": 0.0, "pivot": 2.0**-124, "min_energy": 0.0}
         wanted = 0
     else:
@@ -721,11 +743,12 @@ def edge_case(name, num_coef):
     return bits, settings, wanted
 
 
-EDGE_CASES = ["energy_nan", "terms_inf", "energy_inf", "diagonal_inf", "diagonal_nan", "diagonal_imag_nan",
+EDGE_CASES = ["energy_nan", "terms_inf", "energy_inf", "diagonal_huge", "diagonal_imag_huge",
               "diagonal_subnormal", "diagonal_tiny", "solve_pivot_tiny", "solve_pivot_negative",
               "update_overflow", "solution_overflow", "pivot_infinite",
               "pivot_nan", "pivot_tiny", "pivot_subnormal", "delta_nan", "min_energy_nan", "min_energy_inf",
-              "energy_negative", "diagonal_negative", "subnormal_entries", "tiny_accepted"]
+              "energy_negative", "diagonal_negative", "subnormal_entries", "rounded_to_normal", "rounded_mantissa",
+              "tiny_accepted"]
 
 
 @pytest.mark.parametrize("name", EDGE_CASES)
