@@ -318,6 +318,10 @@ def ofdm_stream(level=1.0):
     return z, u
 
 
+# squares summing to 2^34 - 64, with q = 2 so that zn = z
+CLAMP_SAMPLES = [131071, 511 + 30j, 7 + 3j]
+
+
 def case_random(build, rng):
     coefs, delays = random_settings(build, rng)
     z, u = random_stream(rng, 0.3)
@@ -361,6 +365,16 @@ def case_clamp(build, rng):
     return Case(build, z, u, coefs, delays, peak=peak), {"float": False}
 
 
+def case_round_clamp(build, rng):
+    """Power-0 diagonal sums of 2^34 - 64, whose mantissa rounds up to 2^27 and clamps."""
+    coefs, delays = structured_settings(build)
+    z = np.zeros(SAMPLES, dtype=complex)
+    for index, value in enumerate(CLAMP_SAMPLES):
+        z[8000 + 16 * index] = value
+    _, u = random_stream(rng, 0.3)
+    return Case(build, z, u, coefs, delays), {}
+
+
 def case_gaps(build, rng):
     coefs, delays = random_settings(build, rng)
     z, u = random_stream(rng, 0.4)
@@ -386,6 +400,7 @@ CASES = {
     "hot": case_hot,
     "tiny": case_tiny,
     "clamp": case_clamp,
+    "round_clamp": case_round_clamp,
     "gaps": case_gaps,
     "abort": case_abort,
     "reset": case_reset,
@@ -514,7 +529,20 @@ def test_cycles(simulator):
 
 
 @pytest.mark.parametrize("build", list(BUILDS))
-@pytest.mark.parametrize("name", ["random", "ofdm", "hot", "tiny"])
+def test_round_clamp_case(build):
+    """The stimulus of the clamp case reaches the clamp in every power-0 diagonal entry."""
+    case, _ = case_round_clamp(build, np.random.default_rng(1))
+    assert block_exponent(case.peak_bits) == 2
+    assert sum(abs(value) ** 2 for value in CLAMP_SAMPLES) == 2**34 - 64
+    words = expected_matrix(case)
+    diagonal = [c for c, (_, power) in enumerate(case.coefs) if power == 0]
+    assert diagonal
+    for c in diagonal:
+        assert words[c * (c + 1) // 2 + c] == ((127 + 33 - 30) << 56) | ((1 << 27) - 1)
+
+
+@pytest.mark.parametrize("build", list(BUILDS))
+@pytest.mark.parametrize("name", ["random", "ofdm", "hot", "tiny", "round_clamp"])
 def test_models_agree(build, name):
     """The verification model of the engine tests gives the same 1,024 words."""
     import hdfe_model_accum
