@@ -239,8 +239,8 @@ Normal-equation accumulator
 
 The accumulator of ``doc/accumulator.rst`` was sized by the same method.
 Its basis values are scaled by a power-of-two block exponent 2^q taken from
-the capture's peak envelope, so the ranges below are given after that
-scaling, in LSB of each value. The bit-exact computation and the float64
+the capture's peak envelope, and each envelope power by its own shift s_p,
+so the ranges below are given after that scaling, in LSB of each value. The bit-exact computation and the float64
 computation of the same sums come from ``dv/model/accum_fixed_point.py``,
 which prints both tables.
 
@@ -283,8 +283,8 @@ two basis columns are alike.
      - 17
      - 128,335
      - 17
-     - 46,216
-     - 16
+     - 107,411
+     - 17
    * - basis value, I and Q
      - 18
      - 125,624
@@ -313,19 +313,20 @@ two basis columns are alike.
 The block exponent was -1 for two of the full-level captures, 0 for the
 third, whose PA output just exceeds full scale, and -4 at -20 dB. The
 normalized sample then fills its 18 bits, and the envelope powers fill
-their 17 bits, except the highest powers of the weaker captures, which
-lose a bit because q moves in whole octaves. The 52-bit sums keep 5 or
-more spare bits. Their width is set by the worst case of 16,249 terms of
+their 17 bits. Without the shifts s_p the highest powers of the weaker
+captures would lose a bit (a7 would peak at 46,216), because q moves in
+whole octaves. The 52-bit sums keep 5 or more spare bits. Their width is set by the worst case of 16,249 terms of
 magnitude one, not by the measurement.
 
 Each entry's error is taken relative to sqrt(G[i][i] G[j][j]) of the
 float64 matrix (the scale of a correlation coefficient), and each cross
-entry's relative to sqrt(G[i][i] U). The fit columns give the residual
-power of u against the basis, relative to U, for the float64 solution and
-for the solution of the FP32 matrix. The last column is the change of the
-coefficient vector between the two solutions.
+entry's relative to sqrt(G[i][i] U). The matrix words are decoded
+exactly. The fit columns give the residual power of u against the basis,
+relative to U, for the float64 solution and for the solution of the
+matrix words. The last column is the change of the coefficient vector
+between the two solutions.
 
-.. list-table:: Error of the FP32 matrix against float64
+.. list-table:: Error of the matrix words against float64
    :header-rows: 1
 
    * - capture
@@ -339,72 +340,74 @@ coefficient vector between the two solutions.
      - coefficient change (dB)
    * - full, draw 1
      - 0
-     - -104.1
-     - -96.1
-     - -81.5
-     - -85.3
+     - -148.9
+     - -113.8
+     - -103.0
+     - -107.0
      - -51.58
      - -51.58
-     - -21.8
+     - -40.5
    * - full, draw 2
      - -1
      - -138.3
-     - -125.9
-     - -112.9
+     - -126.0
+     - -112.8
      - -121.7
      - -53.07
      - -53.07
-     - -27.2
+     - -39.8
    * - full, draw 3
      - -1
-     - -148.4
+     - -148.2
      - -126.4
      - -115.5
-     - -119.9
+     - -119.7
      - -53.03
      - -53.03
-     - -17.8
+     - -43.6
    * - -20 dB, draw 1
      - -4
      - -113.7
      - -111.3
      - -101.5
-     - -109.7
+     - -109.8
      - -51.31
      - -51.31
-     - -24.8
+     - -39.1
    * - -20 dB, draw 2
      - -4
-     - -114.5
-     - -112.2
-     - -104.2
-     - -109.1
+     - -113.1
+     - -111.1
+     - -102.8
+     - -109.0
      - -52.68
-     - -52.67
-     - -21.5
+     - -52.68
+     - -40.5
    * - -20 dB, draw 3
      - -4
-     - -114.9
-     - -112.7
-     - -105.0
-     - -110.3
+     - -114.1
+     - -112.6
+     - -106.0
+     - -110.2
      - -52.66
      - -52.66
-     - -27.0
+     - -44.7
 
-At full level the mean error lies 8 dB or more below the RMS error. At
--20 dB it lies only 2 dB below, and most diagonal entries come out high.
+At full level the mean error lies 12 dB or more below the RMS error. At
+-20 dB it lies only 1.5 to 2.4 dB below, and most diagonal entries come
+out high.
 The roundings themselves are unbiased, but a product of two rounded
 powers carries the power of their rounding noise (a4 = a2 a2 is on
 average above the true fourth power by the variance of a2's rounding),
 and this noise is larger relative to the weak samples. The resulting
 bias is about -113 dB and does not show in the fit. The error depends
-mostly on the block exponent. A capture
-whose peak just exceeds a power of two uses only half of the normalized
-range, and the fourth power then loses four bits, which costs the first
-capture about 30 dB against the other two. Even then the fit of the FP32
-solution equals the float64 fit to 0.01 dB on these captures. The
-coefficients themselves move by up to -17.8 dB, because the basis of a
+mostly on the block exponent. A capture whose peak just exceeds a power
+of two uses only half of the normalized range. The shifts s_p bring every
+envelope power back to within one bit of full scale, but the sample
+itself still loses a bit, so the first capture stays 12 dB behind the
+other two (30 dB without the shifts). Even then the fit of the solution
+equals the float64 fit to 0.01 dB on these captures. The coefficients
+themselves move by up to -39.1 dB, because the basis of a
 memory polynomial is nearly collinear (condition numbers of 2e9 at full
 level) and many coefficient vectors give the same fit. The solver's diagonal loading, not the
 accumulator, sets how far such a vector may drift.
@@ -419,61 +422,77 @@ powers up to 6, and the float64 fit reaches -57.5 dB of U in the large
 build and -54.6 dB in the small build. On the first capture, whose block
 exponent is 0 with a peak envelope of 0.73 (large) and 0.70 (small) of the
 normalized range, the Gram matrix has a condition number of 2.1e11 and
-2.8e11, or 1.6e9 and 1.3e9 with every column scaled to unit norm. The fit
-solved from the FP32 matrix without loading is then 1.45 dB (large) and
-0.63 dB (small) worse than the float64 fit.
+2.8e11, or 1.6e9 and 1.3e9 with every column scaled to unit norm. The
+test solves the matrix words in float64 without loading and allows the
+fit to lose at most 1.0 dB against the float64 fit on the same stream.
 
-The figures below were measured once with the bit-exact model on the
-stream that the test reads back, solved in float64 without loading. They
-are not printed by ``dv/model/accum_fixed_point.py``. Requantized copies
-of the capture are the same stream with z scaled by 1 + 3e-4 n,
-n = 0 to 15, and rounded again.
+The figures below were measured with the bit-exact model on the streams
+that the test read back in a run of each build, solved in float64 without
+loading. They are not printed by ``dv/model/accum_fixed_point.py``.
+Requantized copies of the capture are the same stream with z scaled by
+1 + 3e-4 n, n = 0 to 15, rounded again and given the z_peak of the scaled
+stream, so copy 0 is the capture itself. On this capture the shifts are
+s_p = 0, 0, 0, 1, 1, 2, 2, 3 (large) and 0, 0, 1, 1, 2, 2, 3, 3 (small)
+for p = 0 to 7. The last row is the accumulator without the shifts and
+with FP32 entries, as it was built before the block words.
 
 .. list-table:: Fit loss against float64 on the first closed-loop capture
    :header-rows: 1
 
-   * - matrix
+   * - basis
+     - matrix entries
      - large (dB)
      - small (dB)
-   * - this design, FP32 entries
-     - 1.45
-     - 0.63
-   * - this design, exact sums
-     - 1.32
-     - 0.66
-   * - this design, FP32 entries, 16 requantized copies
+   * - shifts s_p
+     - block words, copy 0
+     - 0.22
+     - 0.09
+   * - shifts s_p
+     - block words, 16 copies
+     - 0.17 to 0.53
+     - 0.03 to 0.19
+   * - shifts s_p
+     - exact sums, 16 copies
+     - 0.31 to 0.34
+     - 0.10 to 0.11
+   * - shifts s_p
+     - FP32, 16 copies
+     - 0.18 to 11.1
+     - 0.05 to 2.63
+   * - shifts s_p
+     - block words rounded to FP32 as the solver reads them, 16 copies
+     - 0.16 to 28.0
+     - 0.03 to 1.96
+   * - single block exponent
+     - exact sums, 16 copies
+     - 1.28 to 1.33
+     - 0.64 to 0.66
+   * - single block exponent
+     - FP32, 16 copies
      - 1.12 to 1.50
      - 0.55 to 0.68
-   * - exact basis, float64 matrix rounded to FP32
-     - 13.5
-     - 0.25
-   * - block exponent per power, FP32 entries, 16 requantized copies
-     - 0.35 to 34.1
-     - 0.05 to 16.1
-   * - block exponent per power, exact sums, 16 requantized copies
-     - 0.32 to 0.35
-     - 0.04
 
-Most of the loss of this design comes from the basis values of powers 4
-and 5, whose RMS rounding error lies 65 to 71 dB below the RMS of their
-columns. With only these columns rounded and every other column exact,
-the loss from exact sums is 1.29 dB (large) and 0.66 dB (small). Block
-exponents chosen per power from the exponent of ``z_peak`` and three
-fraction bits of the logarithm of its mantissa keep the peak of every
-envelope power within about one bit of full scale and remove most of the
-loss, as the last row shows. The rounding error of the basis also acts as
-a small diagonal loading, though, and shields the unloaded solve from the
-FP32 rounding of the entries. Once the basis is finer, that rounding
-dominates and the loss scatters over two orders of magnitude between
-copies of the same capture. One more fraction bit in the basis values
-scatters in the same way (0.33 to 10.2 dB in the large build), and one
-more bit in the sample and the envelope powers gains 0.1 dB at most. A
-loss reliably below 1 dB on such a capture needs both finer basis values
-and matrix entries with a mantissa of at least 28 bits (at most 0.45 dB in
-the large build and 0.08 dB in the small build over 30 rounding
-patterns), which the 64-bit matrix word cannot hold.
+With a single block exponent most of the loss comes from the basis values
+of powers 4 and 5. The peak envelope of the capture lies well below the
+top of the normalized range, so these powers lose two bits or more at
+their peak, and their RMS rounding error lies only 65 to 71 dB below the
+RMS of their columns. The shifts s_p keep the peak of every envelope power within one
+bit of full scale and cut the loss from exact sums by a factor of four in
+the large build and six in the small build. The rounding error of the
+basis also acts as a small diagonal loading, though, and shields the
+unloaded solve from the rounding of the entries. Once the basis is finer,
+FP32 entries make the loss scatter over two orders of magnitude between
+copies of the same capture. The block words give the larger part of every
+entry 27 significant bits, and the loss then stays within 0.2 dB of the
+loss from exact sums on every copy, below the test's 1.0 dB in both
+builds. On the second capture of the test (block exponent -2) every row
+stays below 0.03 dB, over 16 copies in the small build and 4 in the large
+build.
 
-With the solver's default load (``ADAPT_DELTA`` of 1e-6, and also 1e-5)
-the fit solved from the FP32 matrix equals the fit solved from the float64
-matrix within 0.005 dB in both builds. The load itself costs 5.5 dB
-(large) and 2.4 dB (small) against the unloaded float64 fit.
+The solver rounds every part of a word to FP32 as it reads it, so an
+unloaded solve of what it sees scatters as FP32 entries do. The solver
+always loads the diagonal, however. With ``ADAPT_DELTA`` of 1e-6, and also
+1e-5, the loaded solve of the words as the solver reads them equals the
+loaded float64 solve within 0.02 dB in both builds on every copy. The
+load itself costs 5.5 dB (large) and 2.4 dB (small) at 1e-6 against the
+unloaded float64 fit.
