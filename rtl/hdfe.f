@@ -51,6 +51,7 @@ rtl/hdfe_ne_fp32.v
 rtl/hdfe_ne_front.v
 rtl/hdfe_ne_grid.v
 rtl/hdfe_ne_lane.v
+rtl/hdfe_ne_mat_word.v
 rtl/hdfe_ne_mul.v
 rtl/hdfe_obs_capbuf.v
 rtl/hdfe_obs_capture.v

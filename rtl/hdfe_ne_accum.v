@@ -79,6 +79,25 @@ module hdfe_ne_accum #(
   localparam [BLK_W-1:0] BLK_ROW_LAST = BLOCK_ROW_LAST[BLK_W-1:0];
   localparam [3:0] LUT_COUNT = NUM_LUT[3:0];
   localparam [EXP_W-1:0] FRAC_EXP = PROD_FRAC[EXP_W-1:0];
+  localparam integer POWERS = 8;
+  localparam integer FRAC_W = 4;
+  localparam integer DROP_W = 3;
+
+  // T_k, the mantissa of z_peak at 2^(k/8), k = 7 down to 0
+  localparam [8*23-1:0] ENVELOPE_STEPS = {
+    23'd6996166, 23'd5719292, 23'd4548394, 23'd3474675, 23'd2490070, 23'd1587184, 23'd759233, 23'd0
+  };
+
+  function [3:0] steps_below;
+    input [22:0] mantissa;
+    integer step;
+    begin
+      steps_below = 4'd0;
+      for (step = 0; step < 8; step = step + 1) begin
+        if (mantissa > ENVELOPE_STEPS[step*23+:23]) steps_below = steps_below + 4'd1;
+      end
+    end
+  endfunction
 
   // states
   localparam [2:0] ST_IDLE = 3'd0;
@@ -112,8 +131,11 @@ module hdfe_ne_accum #(
   reg [NUM_COEF*7-1:0] coef_map_reg;
   reg [NUM_LUT*6-1:0] dpd_delay_reg;
   reg [7:0] peak_exp_reg;
+  reg [22:0] peak_mant_reg;
   reg signed [4:0] q_reg;
+  reg [FRAC_W-1:0] frac_reg;
   reg signed [5:0] norm_shift_reg;
+  reg [POWERS-3:0] power_shift_reg;
   reg [NUM_COEF*10-1:0] coef_sel_reg;
   reg [NUM_COEF*EXP_W-1:0] col_exp_reg;
 
@@ -122,6 +144,7 @@ module hdfe_ne_accum #(
       coef_map_reg  <= coef_map;
       dpd_delay_reg <= dpd_delay;
       peak_exp_reg  <= z_peak[30:23];
+      peak_mant_reg <= z_peak[22:0];
     end
   end
 
@@ -141,6 +164,43 @@ module hdfe_ne_accum #(
     end
   end
 
+  // headroom of the peak envelope below 2^q in sixteenths of an octave
+  wire q_clamped = (peak_exp_reg == 8'd0) || (peak_exp_reg == 8'hff) ||
+      (half_exp < q_min_wide) || (half_exp > q_max_wide);
+  wire [3:0] peak_steps = steps_below(peak_mant_reg);
+  wire [3:0] frac_even = (peak_steps == 4'd0) ? 4'd15 : 4'd15 - peak_steps + 4'd1;
+  wire [3:0] frac_odd = 4'd8 - peak_steps;
+
+  always @(posedge clk) begin
+    if (state_reg == ST_SETUP) begin
+      if (q_clamped) frac_reg <= {FRAC_W{1'b0}};
+      else if (peak_exp_reg[0]) frac_reg <= frac_even;
+      else frac_reg <= frac_odd;
+    end
+  end
+
+  // block exponent and envelope shift of every power
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [POWERS*DROP_W-1:0] drops;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ POWERS*EXP_W-1:0] power_exps;
+
+  genvar power_index;
+  generate
+    for (power_index = 0; power_index < POWERS; power_index = power_index + 1) begin : g_power
+      localparam [2:0] POWER = power_index;
+      localparam signed [4:0] POWER_PLUS = power_index + 1;
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [6:0] scaled = POWER * frac_reg;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [9:0] power_exp = q_reg * POWER_PLUS - $signed({7'd0, scaled[6:4]});
+
+      assign drops[power_index*DROP_W+:DROP_W] = scaled[6:4];
+      assign power_exps[power_index*EXP_W+:EXP_W] = power_exp[EXP_W-1:0];
+    end
+  endgenerate
+
   genvar coef;
   generate
     for (coef = 0; coef < NUM_COEF; coef = coef + 1) begin : g_sel
@@ -148,23 +208,38 @@ module hdfe_ne_accum #(
       wire [2:0] power = coef_map_reg[coef*7+4+:3];
       wire absent = (lut >= LUT_COUNT);
       wire [5:0] delays = absent ? 6'd0 : dpd_delay_reg[lut*6+:6];
-      wire signed [4:0] power_plus = {1'b0, power} + 5'sd1;
-      wire signed [9:0] col_exp = q_reg * power_plus;
 
       always @(posedge clk) begin
         if (state_reg == ST_SETUP) begin
           coef_sel_reg[coef*10+:10] <= {absent, power, delays};
         end
         if (state_reg == ST_EXPONENT) begin
-          col_exp_reg[coef*EXP_W+:EXP_W] <= col_exp[EXP_W-1:0];
+          col_exp_reg[coef*EXP_W+:EXP_W] <= power_exps[power*EXP_W+:EXP_W];
         end
       end
     end
   endgenerate
 
+  // every difference of drops below is 0 or 1, so its lowest bit is the
+  // extra shift of that power
+  wire [DROP_W-1:0] drop_2 = drops[2*DROP_W+:DROP_W];
+  wire [DROP_W-1:0] drop_3 = drops[3*DROP_W+:DROP_W];
+  wire [DROP_W-1:0] drop_4 = drops[4*DROP_W+:DROP_W];
+  wire [DROP_W-1:0] drop_5 = drops[5*DROP_W+:DROP_W];
+  wire [DROP_W-1:0] drop_6 = drops[6*DROP_W+:DROP_W];
+  wire [DROP_W-1:0] drop_7 = drops[7*DROP_W+:DROP_W];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DROP_W-1:0] extra_3 = drop_3 - drop_2;
+  wire [DROP_W-1:0] extra_4 = drop_4 - {drop_2[DROP_W-2:0], 1'b0};
+  wire [DROP_W-1:0] extra_5 = drop_5 - drop_4;
+  wire [DROP_W-1:0] extra_6 = drop_6 - drop_4 - drop_2;
+  wire [DROP_W-1:0] extra_7 = drop_7 - drop_4 - drop_3;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always @(posedge clk) begin
     if (state_reg == ST_EXPONENT) begin
-      norm_shift_reg <= 6'sd2 - {q_reg[4], q_reg};
+      norm_shift_reg  <= 6'sd2 - {q_reg[4], q_reg};
+      power_shift_reg <= {extra_7[0], extra_6[0], extra_5[0], extra_4[0], extra_3[0], drop_2[0]};
     end
   end
 
@@ -264,21 +339,22 @@ module hdfe_ne_accum #(
   wire shift_next = rst_n && !kill && (settle_done || write_more);
 
   hdfe_ne_front u_front (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .kill      (kill),
-      .pass_start(pass_req_reg),
-      .norm_shift(norm_shift_reg),
-      .in_valid  (str_valid),
-      .in_last   (str_last),
-      .in_z      (str_z),
-      .in_u      (str_u),
-      .term_valid(term_valid),
-      .term_last (term_last),
-      .term_count(term_count),
-      .win_zn    (win_zn),
-      .win_pow   (win_pow),
-      .win_u     (win_u)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .kill       (kill),
+      .pass_start (pass_req_reg),
+      .norm_shift (norm_shift_reg),
+      .power_shift(power_shift_reg),
+      .in_valid   (str_valid),
+      .in_last    (str_last),
+      .in_z       (str_z),
+      .in_u       (str_u),
+      .term_valid (term_valid),
+      .term_last  (term_last),
+      .term_count (term_count),
+      .win_zn     (win_zn),
+      .win_pow    (win_pow),
+      .win_u      (win_u)
   );
 
   hdfe_ne_basis #(
@@ -413,6 +489,7 @@ module hdfe_ne_accum #(
   wire [EXP_W-1:0] frac_exp = FRAC_EXP;
 
   reg addr_used_reg;
+  reg addr_norm_reg;
   reg [9:0] addr_reg;
   reg [EXP_W-1:0] exp_re_reg;
   reg [EXP_W-1:0] exp_im_reg;
@@ -428,8 +505,9 @@ module hdfe_ne_accum #(
   end
 
   always @(posedge clk) begin
-    addr_re_reg <= step_re_reg;
-    addr_im_reg <= step_im_reg;
+    addr_re_reg   <= step_re_reg;
+    addr_im_reg   <= step_im_reg;
+    addr_norm_reg <= step_norm_reg;
     if (step_gram_reg) begin
       addr_reg   <= col_base + {4'd0, step_row_reg};
       exp_re_reg <= row_exp + col_exp_pick - frac_exp;
@@ -445,11 +523,21 @@ module hdfe_ne_accum #(
     end
   end
 
-  // rounding to FP32
+  // rounding to matrix words, FP32 for the energy and the term count
+  wire [`HDFE_MAT_ENTRY_W-1:0] block_word;
   wire [FP_W-1:0] fp_re;
   wire [FP_W-1:0] fp_im;
   reg [CONV_LAT-1:0] conv_used_reg;
+  reg [CONV_LAT-1:0] conv_norm_reg;
   reg [9:0] conv_addr_reg[0:CONV_LAT-1];
+
+  hdfe_ne_mat_word u_word (
+      .clk     (clk),
+      .value_re(addr_re_reg),
+      .value_im(addr_im_reg),
+      .exponent(exp_re_reg),
+      .word    (block_word)
+  );
 
   hdfe_ne_fp32 u_fp_re (
       .clk     (clk),
@@ -476,6 +564,7 @@ module hdfe_ne_accum #(
   end
 
   always @(posedge clk) begin
+    conv_norm_reg    <= {conv_norm_reg[CONV_LAT-2:0], addr_norm_reg};
     conv_addr_reg[0] <= addr_reg;
     for (stage = 1; stage < CONV_LAT; stage = stage + 1) begin
       conv_addr_reg[stage] <= conv_addr_reg[stage-1];
@@ -519,7 +608,7 @@ module hdfe_ne_accum #(
   always @(posedge clk) begin
     if (conv_write) begin
       mat_waddr_reg <= conv_addr_reg[CONV_LAT-1];
-      mat_wdata_reg <= {fp_im, fp_re};
+      mat_wdata_reg <= conv_norm_reg[CONV_LAT-1] ? {fp_im, fp_re} : block_word;
     end else begin
       mat_waddr_reg <= fill_addr_reg;
       mat_wdata_reg <= {`HDFE_MAT_ENTRY_W{1'b0}};

@@ -6,6 +6,7 @@ module hdfe_ne_front (
     input  wire                                 kill,
     input  wire                                 pass_start,
     input  wire signed [                   5:0] norm_shift,
+    input  wire        [                   5:0] power_shift,
     input  wire                                 in_valid,
     input  wire                                 in_last,
     input  wire        [       2*`HDFE_Z_W-1:0] in_z,
@@ -32,7 +33,22 @@ module hdfe_ne_front (
   localparam signed [WIDE_W-1:0] ZN_MAX = (1 <<< (ZW - 1)) - 1;
   localparam signed [WIDE_W-1:0] ZN_MIN = -(1 <<< (ZW - 1));
   localparam [PW-1:0] POW_MAX = {PW{1'b1}};
-  localparam [SQ_W-1:0] HALF = 1 << (PW - 1);
+  localparam [SQ_W:0] HALF = 1 << (PW - 1);
+
+  // a power is the product, doubled when its shift bit is set, rounded and clamped
+  function [PW-1:0] round_power;
+    input [SQ_W-1:0] product;
+    input double;
+    reg [SQ_W:0] scaled;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [SQ_W:0] rounded;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      scaled = double ? {product, 1'b0} : {1'b0, product};
+      rounded = scaled + HALF;
+      round_power = (|rounded[SQ_W:2*PW]) ? POW_MAX : rounded[2*PW-1:PW];
+    end
+  endfunction
 
   // input and sideband delay
   reg signed [ZW-1:0] z_i_reg;
@@ -118,11 +134,7 @@ module hdfe_ne_front (
 
   // first and second powers
   wire [PW-1:0] pow_1;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [SQ_W-1:0] power_round = power_reg + HALF;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [SQ_W-PW-1:0] pow_2_full = power_round[SQ_W-1:PW];
-  reg [PW-1:0] pow_2_reg[0:A2_DELAY-1];
+  reg  [PW-1:0] pow_2_reg[0:A2_DELAY-1];
 
   hdfe_sqrt #(
       .RAD_W(SQ_W),
@@ -136,7 +148,7 @@ module hdfe_ne_front (
   );
 
   always @(posedge clk) begin
-    pow_2_reg[0] <= (pow_2_full > {{(SQ_W - 2 * PW) {1'b0}}, POW_MAX}) ? POW_MAX : pow_2_full[PW-1:0];
+    pow_2_reg[0] <= round_power(power_reg, power_shift[0]);
     for (stage = 1; stage < A2_DELAY; stage = stage + 1) begin
       pow_2_reg[stage] <= pow_2_reg[stage-1];
     end
@@ -165,14 +177,9 @@ module hdfe_ne_front (
       .p  (prod_4)
   );
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [SQ_W-1:0] round_3 = prod_3 + HALF;
-  wire [SQ_W-1:0] round_4 = prod_4 + HALF;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   always @(posedge clk) begin
-    pow_3_reg      <= round_3[2*PW-1:PW];
-    pow_4_reg      <= round_4[2*PW-1:PW];
+    pow_3_reg      <= round_power(prod_3, power_shift[1]);
+    pow_4_reg      <= round_power(prod_4, power_shift[2]);
     early_1_reg[0] <= pow_1;
     early_2_reg[0] <= pow_2;
     for (stage = 1; stage < LATE_DELAY; stage = stage + 1) begin
@@ -213,16 +220,10 @@ module hdfe_ne_front (
       .p  (prod_7)
   );
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [SQ_W-1:0] round_5 = prod_5 + HALF;
-  wire [SQ_W-1:0] round_6 = prod_6 + HALF;
-  wire [SQ_W-1:0] round_7 = prod_7 + HALF;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   always @(posedge clk) begin
-    pow_5_reg  <= round_5[2*PW-1:PW];
-    pow_6_reg  <= round_6[2*PW-1:PW];
-    pow_7_reg  <= round_7[2*PW-1:PW];
+    pow_5_reg  <= round_power(prod_5, power_shift[3]);
+    pow_6_reg  <= round_power(prod_6, power_shift[4]);
+    pow_7_reg  <= round_power(prod_7, power_shift[5]);
     low_reg[0] <= {pow_4_reg, pow_3_reg, pow_2_late, pow_1_late};
     for (stage = 1; stage < LATE_DELAY; stage = stage + 1) begin
       low_reg[stage] <= low_reg[stage-1];
