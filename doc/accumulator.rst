@@ -173,12 +173,13 @@ with 17 fraction bits and clamp at 131071:
    a6 = min((a4 a2 2^(s_6 - s_4 - s_2) + 2^16) >> 17, 131071)
    a7 = min((a4 a3 2^(s_7 - s_4 - s_3) + 2^16) >> 17, 131071)
 
-Every extra shift in these lines is 0 or 1, because floor(x + y) - floor(x)
-- floor(y) is, and it is applied to the exact product before the
-rounding. The power a_p stands for abs(zn)^p 2^(s_p). The front end keeps the last eight
-normalized samples with their powers and u in a window, w[j] for the
-sample j steps before the newest, and shifts it once per stream sample, so
-gaps in ``str_valid`` do not change the window. Stream sample t of a pass
+Every extra shift in these lines is 0 or 1, because the difference
+floor(x + y) - floor(x) - floor(y) is, and it is applied to the exact
+product before the rounding. The power a_p stands for abs(zn)^p 2^(s_p).
+The front end keeps the last eight normalized samples with their powers
+and u in a window, w[j] for the sample j steps before the newest, and
+shifts it once per stream sample, so gaps in ``str_valid`` do not change
+the window. Stream sample t of a pass
 (counted from 0) produces a term when t >= 7. Coefficient c, with LUT
 k = ``coef_map`` bits 7c + 3 to 7c and power p, takes m and e of LUT k
 from ``dpd_delay``. Its basis value, for I and Q separately, is
@@ -419,11 +420,28 @@ the matrix entries are bounded as follows. Let N = 16,249 terms and
 
 .. code-block:: text
 
-   e_c = sqrt(2) c_p 2^(b_c - 18),   c_p = 1, 4, 4, 7, 7, 10, 10, 13 for p = 0 to 7
+   e_c = sqrt(2) c_p 2^(b_c - 18),   c_p = 1, 4, 5, 13, 15, 33, 35, 51 for p = 0 to 7
 
 the worst-case error of one basis value of coefficient c in true units.
-c_p counts the roundings of ``zn``, of the envelope powers and of the
-product, each at most half an LSB, and the clamps at 131071. Then
+c_p is the error of the I or Q part of phi_c in half LSBs. Every rounding
+of ``zn``, of an envelope power or of the basis product adds at most one
+half LSB. An operand error passes once through a product, because both
+operands lie below full scale, and twice where the extra shift of that
+power is 1. With k_p the extra shift in the line of a_p and E_p the error
+of a_p in its own half LSBs:
+
+.. code-block:: text
+
+   E_1 = 2                        zn and the root
+   E_2 = 2^k_2 + 1                zn, then the rounding of a2
+   E_p = 2^k_p (E_x + E_y) + 1    a_p from a_x a_y, p = 3 to 7
+   c_0 = 1
+   c_p = E_p + 2                  p = 1 to 7, zn and the basis product
+
+The constants above are those of f = 14 and 15, where every extra shift is
+1, and they bound c_p for every other f. The clamps at 131071 add nothing,
+because below the peak the exact value of every power is less than 2^17
+LSBs and every E_p is at least 2. Then
 
 .. code-block:: text
 
