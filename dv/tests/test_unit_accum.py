@@ -24,6 +24,7 @@ RTL = [
     "rtl/hdfe_ne_lane.v",
     "rtl/hdfe_ne_mul.v",
     "rtl/hdfe_ne_fp32.v",
+    "rtl/hdfe_ne_mat_word.v",
     "rtl/hdfe_adapt_mat.v",
     "rtl/hdfe_ram_1r1w.v",
     "rtl/check/hdfe_ne_accum_check.sv",
