@@ -53,6 +53,7 @@ module hdfe_solver #(
   wire load_start;
   wire load_end;
   wire prep_busy;
+  wire [ENTRY_W-1:0] load_data;
   wire load_valid;
   wire [WADDR_W-1:0] load_waddr;
   wire load_diag;
@@ -84,6 +85,7 @@ module hdfe_solver #(
       .mat_re      (mat_re),
       .mat_raddr   (mat_raddr),
       .mat_rdata   (mat_rdata),
+      .load_data   (load_data),
       .iss_valid   (load_valid),
       .iss_waddr   (load_waddr),
       .iss_diag    (load_diag),
@@ -255,7 +257,7 @@ module hdfe_solver #(
       .work_re     (work_re),
       .work_raddr  (work_raddr),
       .pivot_rdata (pivot_rdata),
-      .mat_rdata   (mat_rdata),
+      .load_data   (load_data),
       .mu          (mu),
       .eps         (eps),
       .rinv        (rinv),

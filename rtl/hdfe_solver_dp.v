@@ -21,7 +21,7 @@ module hdfe_solver_dp #(
     input  wire                         work_re,
     input  wire [          WADDR_W-1:0] work_raddr,
     output wire [       `HDFE_FP_W-1:0] pivot_rdata,
-    input  wire [`HDFE_MAT_ENTRY_W-1:0] mat_rdata,
+    input  wire [`HDFE_MAT_ENTRY_W-1:0] load_data,
     input  wire [       `HDFE_FP_W-1:0] mu,
     input  wire [       `HDFE_FP_W-1:0] eps,
     input  wire [       `HDFE_FP_W-1:0] rinv,
@@ -100,10 +100,10 @@ module hdfe_solver_dp #(
     case (r_op_reg)
       OP_LOAD: begin
         op_b = {{FP_W{1'b0}}, ONE};
-        op_c = mat_rdata;
+        op_c = load_data;
         if (r_load_reg && r_check_reg) begin
           op_a = {{FP_W{1'b0}}, ~eps[FP_W-1], eps[FP_W-2:0]};
-          op_b = mat_rdata;
+          op_b = load_data;
         end else if (r_load_reg) begin
           op_a = {{FP_W{1'b0}}, ~mu[FP_W-1], mu[FP_W-2:0]};
         end

@@ -22,6 +22,7 @@ module hdfe_solver_prep #(
     output wire                            mat_re,
     output wire [    `HDFE_MAT_ADDR_W-1:0] mat_raddr,
     input  wire [   `HDFE_MAT_ENTRY_W-1:0] mat_rdata,
+    output wire [   `HDFE_MAT_ENTRY_W-1:0] load_data,
     output wire                            iss_valid,
     output wire [             WADDR_W-1:0] iss_waddr,
     output wire                            iss_diag,
@@ -36,6 +37,12 @@ module hdfe_solver_prep #(
   localparam FP_W = `HDFE_FP_W;
   localparam ENTRY_W = `HDFE_MAT_ENTRY_W;
   localparam MADDR_W = `HDFE_MAT_ADDR_W;
+  localparam MANT_W = `HDFE_MAT_MANT_W;
+  localparam EXP_W = 8;
+  localparam FRAC_W = 23;
+  localparam ROUND_W = MANT_W - FRAC_W - 1;
+  localparam [9:0] EXP_ADJUST = `HDFE_MAT_EXP_OFFSET - 127;
+  localparam [9:0] EXP_TOP = 10'd255;
   localparam GRAM_N = K * (K + 1) / 2;
   localparam INFO_N = GRAM_N + K;
   localparam LAST_N = K - 1;
@@ -98,6 +105,41 @@ module hdfe_solver_prep #(
     end
   endfunction
 
+  // one part of a Gram or cross word, m 2^(X - 153), rounded to FP32
+  function [FP_W-1:0] part_to_fp;
+    input [EXP_W-1:0] shared_exp;
+    input [MANT_W-1:0] mantissa;
+    reg sign;
+    reg [MANT_W-1:0] magnitude;
+    reg [MANT_W-1:0] normal;
+    reg [4:0] lead;
+    reg round_up;
+    reg [FRAC_W+1:0] rounded;
+    reg [9:0] biased;
+    integer b;
+    begin
+      sign      = mantissa[MANT_W-1];
+      magnitude = sign ? -mantissa : mantissa;
+      lead      = 5'd0;
+      for (b = 0; b < MANT_W; b = b + 1) begin
+        if (magnitude[b]) begin
+          lead = b[4:0];
+        end
+      end
+      normal = magnitude << (MANT_W - 1 - lead);
+      round_up = normal[ROUND_W-1] && (normal[ROUND_W] || (normal[ROUND_W-2:0] != {(ROUND_W - 1) {1'b0}}));
+      rounded = {1'b0, normal[MANT_W-1:ROUND_W]} + {{(FRAC_W + 1) {1'b0}}, round_up};
+      biased = {2'b00, shared_exp} + {5'd0, lead} + {9'd0, rounded[FRAC_W+1]} - EXP_ADJUST;
+      if (magnitude == {MANT_W{1'b0}} || biased[9] || biased == 10'd0) begin
+        part_to_fp = {sign, {(FP_W - 1) {1'b0}}};
+      end else if (biased >= EXP_TOP) begin
+        part_to_fp = {sign, {EXP_W{1'b1}}, {FRAC_W{1'b0}}};
+      end else begin
+        part_to_fp = {sign, biased[EXP_W-1:0], rounded[FRAC_W-1:0]};
+      end
+    end
+  endfunction
+
   // exact FP32 value of a 16-bit count, the leading one implied
   /* verilator lint_off UNUSEDSIGNAL */
   function [FP_W-1:0] count_to_fp;
@@ -127,7 +169,7 @@ module hdfe_solver_prep #(
   localparam [3:0] P_INFO_RD = 4'd1;
   localparam [3:0] P_INFO_CAP = 4'd2;
   localparam [3:0] P_INFO_CHK = 4'd3;
-  localparam [3:0] P_TR_RD = 4'd4;
+  localparam [3:0] P_TR_CONV = 4'd4;
   localparam [3:0] P_TR_ISSUE = 4'd5;
   localparam [3:0] P_TR_WAIT = 4'd6;
   localparam [3:0] P_MU_CHK = 4'd7;
@@ -144,6 +186,9 @@ module hdfe_solver_prep #(
   reg [MADDR_W-1:0] mdiag_reg;
   reg add_got_reg;
   reg mul_got_reg;
+  reg read_reg;
+  reg [ENTRY_W-1:0] word_reg;
+  reg [FP_W-1:0] diag_reg;
 
   reg [FP_W-1:0] delta_reg;
   reg [FP_W-1:0] pivot_reg;
@@ -185,7 +230,7 @@ module hdfe_solver_prep #(
   always @(*) begin
     scalar_mul_in = 1'b0;
     scalar_mul_a  = pivot_reg;
-    scalar_mul_b  = mat_rdata[FP_W-1:0];
+    scalar_mul_b  = diag_reg;
     refuse_now    = 1'b0;
     refuse_reason = `HDFE_SOLVE_OK;
     case (state_reg)
@@ -232,7 +277,7 @@ module hdfe_solver_prep #(
       .rst_n    (scalar_rst_n),
       .in_valid (tr_issue),
       .a        (trace_reg),
-      .b        (mat_rdata[FP_W-1:0]),
+      .b        (diag_reg),
       .out_valid(scalar_add_valid),
       .sum      (scalar_sum)
   );
@@ -247,6 +292,9 @@ module hdfe_solver_prep #(
       .product  (scalar_product)
   );
 
+  // the first read of a load is made in the cycle that starts it
+  wire load_go = ((state_reg == P_MU2_WAIT) & scalar_mul_valid) | ((state_reg == P_IDLE) & ~start & load_start);
+  wire load_read = load_go | (state_reg == P_LOAD);
   wire load_last = (state_reg == P_LOAD) & row_end & (j_reg == LAST_IDX);
 
   // sequence
@@ -272,9 +320,9 @@ module hdfe_solver_prep #(
             state_reg <= P_LOAD;
             pass_reg  <= load_pass;
             j_reg     <= {IDX_W{1'b0}};
-            l_reg     <= {IDX_W{1'b0}};
-            waddr_reg <= {WADDR_W{1'b0}};
-            maddr_reg <= {MADDR_W{1'b0}};
+            l_reg     <= {{(IDX_W - 1) {1'b0}}, 1'b1};
+            waddr_reg <= {{(WADDR_W - 1) {1'b0}}, 1'b1};
+            maddr_reg <= {{(MADDR_W - 1) {1'b0}}, 1'b1};
             mdiag_reg <= {MADDR_W{1'b0}};
           end
         end
@@ -285,11 +333,11 @@ module hdfe_solver_prep #(
           state_reg <= P_INFO_CHK;
         end
         P_INFO_CHK: begin
-          state_reg <= P_TR_RD;
+          state_reg <= P_TR_CONV;
           j_reg     <= {IDX_W{1'b0}};
           mdiag_reg <= {MADDR_W{1'b0}};
         end
-        P_TR_RD: begin
+        P_TR_CONV: begin
           state_reg <= P_TR_ISSUE;
         end
         P_TR_ISSUE: begin
@@ -308,7 +356,7 @@ module hdfe_solver_prep #(
             if (j_reg == LAST_IDX) begin
               state_reg <= P_MU_CHK;
             end else begin
-              state_reg <= P_TR_RD;
+              state_reg <= P_TR_CONV;
               j_reg     <= j_reg + 1'b1;
               mdiag_reg <= next_diag;
             end
@@ -327,9 +375,9 @@ module hdfe_solver_prep #(
             state_reg <= P_LOAD;
             pass_reg  <= 1'b0;
             j_reg     <= {IDX_W{1'b0}};
-            l_reg     <= {IDX_W{1'b0}};
-            waddr_reg <= {WADDR_W{1'b0}};
-            maddr_reg <= {MADDR_W{1'b0}};
+            l_reg     <= {{(IDX_W - 1) {1'b0}}, 1'b1};
+            waddr_reg <= {{(WADDR_W - 1) {1'b0}}, 1'b1};
+            maddr_reg <= {{(MADDR_W - 1) {1'b0}}, 1'b1};
             mdiag_reg <= {MADDR_W{1'b0}};
           end
         end
@@ -370,6 +418,9 @@ module hdfe_solver_prep #(
       energy_reg <= mat_rdata[FP_W-1:0];
       terms_reg  <= mat_rdata[ENTRY_W-1:FP_W];
     end
+    if (state_reg == P_TR_CONV) begin
+      diag_reg <= load_data[FP_W-1:0];
+    end
     if (state_reg == P_TR_WAIT && scalar_add_valid) begin
       trace_reg <= scalar_sum;
     end
@@ -381,7 +432,7 @@ module hdfe_solver_prep #(
     end
   end
 
-  // matrix reads
+  // matrix reads, each diagonal read one step ahead of its trace step
   reg               mat_re_comb;
   reg [MADDR_W-1:0] mat_raddr_comb;
 
@@ -389,13 +440,21 @@ module hdfe_solver_prep #(
     mat_re_comb    = 1'b0;
     mat_raddr_comb = maddr_reg;
     case (state_reg)
+      P_IDLE, P_MU2_WAIT: begin
+        mat_re_comb    = load_go;
+        mat_raddr_comb = {MADDR_W{1'b0}};
+      end
       P_INFO_RD: begin
         mat_re_comb    = 1'b1;
         mat_raddr_comb = INFO_ADDR;
       end
-      P_TR_RD: begin
+      P_INFO_CAP: begin
         mat_re_comb    = 1'b1;
-        mat_raddr_comb = mdiag_reg;
+        mat_raddr_comb = {MADDR_W{1'b0}};
+      end
+      P_TR_ISSUE: begin
+        mat_re_comb    = (j_reg != LAST_IDX);
+        mat_raddr_comb = next_diag;
       end
       P_LOAD: begin
         mat_re_comb = 1'b1;
@@ -408,16 +467,52 @@ module hdfe_solver_prep #(
     endcase
   end
 
+  // Matrix words are registered and converted in the cycle after the
+  // memory, so every load is issued one cycle after its read.
+  wire read_pass = (state_reg == P_LOAD) ? pass_reg : ((state_reg == P_IDLE) & load_pass);
+
+  reg iss_valid_reg;
+  reg iss_last_reg;
+  reg [WADDR_W-1:0] iss_waddr_reg;
+  reg iss_diag_reg;
+  reg iss_check_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      read_reg      <= 1'b0;
+      iss_valid_reg <= 1'b0;
+      iss_last_reg  <= 1'b0;
+    end else begin
+      read_reg      <= mat_re_comb;
+      iss_valid_reg <= load_read;
+      iss_last_reg  <= load_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_reg) begin
+      word_reg <= mat_rdata;
+    end
+    iss_waddr_reg <= load_go ? {WADDR_W{1'b0}} : waddr_reg;
+    iss_diag_reg  <= load_go | (l_reg == j_reg);
+    iss_check_reg <= ~read_pass;
+  end
+
+  wire [ EXP_W-1:0] word_exp = word_reg[`HDFE_MAT_EXP_LSB+:EXP_W];
+  wire [MANT_W-1:0] word_im = word_reg[`HDFE_MAT_IM_LSB+:MANT_W];
+  wire [MANT_W-1:0] word_re = word_reg[MANT_W-1:0];
+
+  assign load_data   = {part_to_fp(word_exp, word_im), part_to_fp(word_exp, word_re)};
   assign refuse      = refuse_now;
   assign refuse_code = refuse_reason;
-  assign load_end    = load_last;
-  assign busy        = (state_reg != P_IDLE);
+  assign load_end    = iss_last_reg;
+  assign busy        = (state_reg != P_IDLE) | iss_valid_reg;
   assign mat_re      = mat_re_comb;
   assign mat_raddr   = mat_raddr_comb;
-  assign iss_valid   = (state_reg == P_LOAD);
-  assign iss_waddr   = waddr_reg;
-  assign iss_diag    = (l_reg == j_reg);
-  assign iss_check   = ~pass_reg;
+  assign iss_valid   = iss_valid_reg;
+  assign iss_waddr   = iss_waddr_reg;
+  assign iss_diag    = iss_diag_reg;
+  assign iss_check   = iss_check_reg;
   assign mu          = mu_reg;
   assign eps         = eps_reg;
   assign thresh      = thresh_reg[thresh_index];

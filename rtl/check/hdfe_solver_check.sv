@@ -13,6 +13,7 @@ module hdfe_solver_check #(
     input logic        mat_we,
     input logic [10:0] mat_waddr,
     input logic        busy,
+    input logic        load_valid,
     input logic [ 2:0] unit_busy,
     input logic        drained
 );
@@ -45,6 +46,10 @@ module hdfe_solver_check #(
 
   read_in_matrix_region :
   assert property (@(posedge clk) disable iff (!rst_n) mat_re |-> mat_raddr < COEF_BASE);
+
+  // a load converts the word read in the cycle before
+  load_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> $past(mat_re));
 
   // one unit at a time
   one_unit :
@@ -79,6 +84,7 @@ bind hdfe_solver hdfe_solver_check #(
     .mat_we(mat_we),
     .mat_waddr(mat_waddr),
     .busy(busy),
+    .load_valid(load_valid),
     .unit_busy({prep_busy, factor_busy, subst_busy}),
     .drained(drained)
 );
