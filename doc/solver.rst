@@ -80,7 +80,8 @@ Ports
        ``ADAPT_MIN_N``, sampled with ``start``
    * - ``mat_re``, ``mat_raddr``, ``mat_rdata``
      - out, out, in
-     - matrix memory read, data in the next cycle
+     - matrix memory read, data in the next cycle, in the formats of
+       ``doc/adaptation.rst``
    * - ``mat_we``, ``mat_waddr``, ``mat_wdata``
      - out
      - coefficient writes, entry c at address 1024 + c
@@ -102,12 +103,14 @@ Algorithm
 K is ``NUM_COEF`` (40 large, 24 small), G is the Gram matrix, b the cross
 vector and E and N the energy and term count of entry G_N + K. The solver
 reads G and b in the complex block format of ``doc/adaptation.rst`` and
-rounds each part once to FP32 as it reads it: m 2^(X - 153) is rounded to
-24 significant bits, to nearest even, and a result below 2^-126 after
-that rounding becomes zero of the sign of m (+0 for m = 0). Every later
-use of an entry sees this FP32 value. E and N are FP32 already. The
-solver runs these steps in order, and FP32 results follow this order of
-operations. A refusal ends the solve at once.
+rounds each part once to FP32 as it reads it. The value m 2^(X - 153) is
+rounded to 24 significant bits, to nearest even. A result below 2^-126
+after that rounding becomes zero of the sign of m (+0 for m = 0), and a
+result of 2^128 or more becomes infinity of the sign of m. No word that
+the accumulator writes is that large. Every later use of an entry sees
+this FP32 value. E and N are FP32 already. The solver runs these steps
+in order, and FP32 results follow this order of operations. A refusal
+ends the solve at once.
 
 #. Read E and N. A value that is not finite refuses with reason 4. N below
    ``ADAPT_MIN_N`` refuses with reason 1, and E below ``ADAPT_MIN_E``
@@ -181,12 +184,13 @@ through combinations with large coefficients, the kind that
 approximates one power of a wide-ranging envelope by the others, so eps
 ||x||^2 keeps their pivots far above it.
 
-The load also bounds the effect of rounding. The solver holds every entry
-of A to a relative 2^-24 after its rounding to FP32, which alone moves the unloaded
-smallest pivot of a modulated capture by up to 5.6e-6, more than that
-pivot itself (1.3e-6 to 5.7e-6 for K = 40 in the captures below). No threshold on
-the unloaded matrix can then separate good captures from degenerate
-ones, whatever the precision of the factorization. With the load,
+The load also bounds the effect of rounding. The rounding of the entries
+to FP32 changes every entry of A by up to a relative 2^-24, which alone
+moves the unloaded smallest pivot of a modulated capture by up to 5.6e-6,
+more than that pivot itself (1.3e-6 to 5.7e-6 for K = 40 in the captures
+below). No threshold on the unloaded matrix can then separate good
+captures from degenerate ones, whatever the precision of the
+factorization. With the load,
 eps ||x||^2 <= r_i bounds the minimizing x, and an error E in A with
 abs(E[j][l]) <= 2^-24 moves r_i by at most 2^-24 (1 + ||x||_1)^2. For a
 copy this is 4 x 2^-24 = 0.64 eps, and the FP32 model of the check gives
@@ -281,12 +285,12 @@ Accuracy
 
 The reference is w_ref from ``numpy.linalg.lstsq`` in float64 of the basis
 matrix stacked over sqrt(mu) I against u stacked over zeros, with mu
-computed in float64 from the FP32 matrix image. With kappa the 2-norm
-condition number of the Jacobi-scaled loaded matrix D (G + mu I) D, the
-relative error norm(w - w_ref) / norm(w_ref) is below 1e-6 kappa, which is
-below 1e-3 for kappa up to 1,000. The bound covers the rounding of the
-accumulated matrix to FP32 as well as the solve. The table gives the
-ranges over the five random matrices of each case in
+computed in float64 from the entries as the solver rounds them to FP32.
+With kappa the 2-norm condition number of the Jacobi-scaled loaded matrix
+D (G + mu I) D, the relative error norm(w - w_ref) / norm(w_ref) is below
+1e-6 kappa, which is below 1e-3 for kappa up to 1,000. The bound covers
+the rounding of the matrix entries to FP32 as well as the solve. The
+table gives the ranges over the five random matrices of each case in
 ``dv/tests/test_unit_solver.py``, where the largest ratio of error to
 kappa is 2.6e-7.
 
@@ -357,8 +361,9 @@ Structure
      - order of the units and the two passes, issue select, refusal,
        ``done`` and the cycle count
    * - ``hdfe_solver_prep``
-     - capture tests, trace, thresholds in flops, both loads, and the
-       reads of the matrix region into the working memory for each pass
+     - capture tests, trace, thresholds in flops, both loads, the reads of
+       the matrix region and their conversion to FP32, and the loading of
+       the working memory for each pass
    * - ``hdfe_solver_factor``
      - pivot reads and tests, reciprocal square root, row scaling and
        trailing updates of both factorizations
@@ -378,7 +383,12 @@ Structure
        128 (seven 1R1W 128 x 64 macros for K = 40, three for K = 24)
 
 Each unit starts in the cycle in which the unit before it ends, so the
-units add no cycles between them. A memory read, an operand register and
+units add no cycles between them. A matrix word is registered as it
+leaves the memory and converted to FP32 in the following cycle. The
+preparation unit therefore reads each entry of a load one cycle before it
+issues the entry, the first in the cycle in which the load starts, and
+reads each diagonal entry of the trace during the step before, so the
+conversion adds no cycles. A memory read, an operand register and
 the 12-cycle multiply-subtract make a 14-cycle loop from the read of an
 entry to the write of its update. Within a row step every entry is
 updated once, and each step waits for the pipeline to drain before it
