@@ -302,19 +302,19 @@ kappa is 2.6e-7.
      - relative error
    * - K = 40, no loading
      - 7.7e4 to 5.7e5
-     - 6e-3 to 2.8e-2
+     - 7.3e-3 to 2e-2
    * - K = 40, ``ADAPT_DELTA`` 1e-3
      - 650 to 1,320
-     - 1.4e-5 to 4.1e-5
+     - 1.4e-5 to 3.4e-5
    * - K = 40, ``ADAPT_DELTA`` 1e-2
      - 120 to 270
-     - 2.4e-6 to 1.1e-5
+     - 2.5e-6 to 1.1e-5
    * - K = 24, no loading
      - 4.8e3 to 1.8e4
-     - 1.9e-4 to 4e-4
+     - 1.2e-4 to 6.7e-4
    * - K = 24, ``ADAPT_DELTA`` 1e-3
      - 460 to 670
-     - 9.1e-6 to 6.2e-5
+     - 9e-6 to 5e-5
    * - K = 24, ``ADAPT_DELTA`` 1e-2
      - 84 to 120
      - 1.7e-6 to 7.7e-6
