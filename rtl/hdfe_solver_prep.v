@@ -37,12 +37,6 @@ module hdfe_solver_prep #(
   localparam FP_W = `HDFE_FP_W;
   localparam ENTRY_W = `HDFE_MAT_ENTRY_W;
   localparam MADDR_W = `HDFE_MAT_ADDR_W;
-  localparam MANT_W = `HDFE_MAT_MANT_W;
-  localparam EXP_W = 8;
-  localparam FRAC_W = 23;
-  localparam ROUND_W = MANT_W - FRAC_W - 1;
-  localparam [9:0] EXP_ADJUST = `HDFE_MAT_EXP_OFFSET - 127;
-  localparam [9:0] EXP_TOP = 10'd255;
   localparam GRAM_N = K * (K + 1) / 2;
   localparam INFO_N = GRAM_N + K;
   localparam LAST_N = K - 1;
@@ -104,6 +98,14 @@ module hdfe_solver_prep #(
       end
     end
   endfunction
+
+  // matrix word fields
+  localparam MANT_W = `HDFE_MAT_MANT_W;
+  localparam EXP_W = 8;
+  localparam FRAC_W = 23;
+  localparam ROUND_W = MANT_W - FRAC_W - 1;
+  localparam [9:0] EXP_ADJUST = `HDFE_MAT_EXP_OFFSET - 127;
+  localparam [9:0] EXP_TOP = 10'd255;
 
   // one part of a Gram or cross word, m 2^(X - 153), rounded to FP32
   function [FP_W-1:0] part_to_fp;
