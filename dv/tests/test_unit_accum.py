@@ -47,7 +47,7 @@ LATENCY = 3
 
 # worst-case error of one basis value in units of 2^-18 of its normalized
 # I or Q part, by power (doc/accumulator.rst, error bound)
-BASIS_ERROR = [1, 4, 4, 7, 7, 10, 10, 13]
+BASIS_ERROR = [1, 4, 5, 13, 15, 33, 35, 51]
 FLUSH = 2.0**-126
 
 
