@@ -543,13 +543,16 @@ def test_round_clamp_case(build):
 
 
 @pytest.mark.parametrize("build", list(BUILDS))
-@pytest.mark.parametrize("name", ["random", "ofdm", "hot", "tiny", "round_clamp"])
+@pytest.mark.parametrize("name", ["random", "ofdm", "hot", "tiny", "round_clamp", "peak_even_above_t2",
+                                  "peak_odd_on_t1"])
 def test_models_agree(build, name):
     """The verification model of the engine tests gives the same 1,024 words."""
     import hdfe_model_accum
 
-    rng = np.random.default_rng(5 * 100 + len(name))
-    case, _ = CASES[name](build, rng)
+    if name in PEAK_LIMITS:
+        case = case_peak_limit(build, name)
+    else:
+        case, _ = CASES[name](build, np.random.default_rng(5 * 100 + len(name)))
     map_words = [0] * 16
     for c, (lut, power) in enumerate(case.coefs):
         map_words[c // 4] |= (lut | (power << 4)) << (8 * (c % 4))
@@ -584,7 +587,20 @@ PEAK_LIMITS = {
     "peak_low": (0x2180_0000, "tiny", -14),
     "peak_infinite": (0x7F80_0000, "hot", 3),
     "peak_high": (0xC500_0000, "hot", 3),
+    # mantissa on and just above a threshold T_k where s_p changes, E_z - 125 even and odd
+    "peak_even_on_t2": (0x3F80_0000 | 1587184, "hot", 1),
+    "peak_even_above_t2": (0x3F80_0000 | 1587185, "hot", 1),
+    "peak_odd_on_t1": (0x4000_0000 | 759233, "hot", 1),
+    "peak_odd_above_t1": (0x4000_0000 | 759234, "hot", 1),
 }
+
+
+def test_threshold_peaks_change_shifts():
+    assert power_shifts(PEAK_LIMITS["peak_even_on_t2"][0]) == [0, 0, 1, 2, 3, 4, 5, 6]
+    assert power_shifts(PEAK_LIMITS["peak_even_above_t2"][0]) == [0, 0, 1, 2, 3, 4, 4, 5]
+    assert power_shifts(PEAK_LIMITS["peak_odd_on_t1"][0]) == [0, 0, 0, 1, 1, 2, 2, 3]
+    assert power_shifts(PEAK_LIMITS["peak_odd_above_t1"][0]) == [0, 0, 0, 1, 1, 1, 2, 2]
+    assert shift_thresholds() == [0, 759233, 1587184, 2490070, 3474675, 4548394, 5719292, 6996166]
 
 
 def case_peak_limit(build, name):
@@ -597,7 +613,7 @@ def case_peak_limit(build, name):
 
 @pytest.mark.parametrize("name", list(PEAK_LIMITS))
 def test_block_exponent_limits(simulator, name):
-    """z_peak of exponent field 0 or 255 or beyond the clamp, every matrix word bit for bit."""
+    """z_peak at the limits of q and at the thresholds of the shifts, every matrix word bit for bit."""
     build, binary = simulator
     count = BUILDS[build]["NUM_COEF"]
     case = case_peak_limit(build, name)
