@@ -654,6 +654,10 @@ def edge_case(name, num_coef):
         # the imaginary part of a diagonal entry is the largest finite FP32 value, and its check load overflows
         bits[diagonal_address(3)] = block(254, real=1 << 20, imag=(1 << 27) - 8)
         wanted = REFUSE_NONFINITE
+    elif name == "cross_word_overflow":
+        # 2^128 after the rounding to FP32 reads as an infinity, which overflows the solve
+        bits[gram_n + 4] = block(255, real=(1 << 26) - 1, imag=-3)
+        wanted = REFUSE_NONFINITE
     elif name == "diagonal_subnormal":
         # 2^-127 is taken as zero, so pivot 2 is zero
         bits[diagonal_address(2)] = block(1, real=1 << 25)
@@ -743,7 +747,7 @@ def edge_case(name, num_coef):
     return bits, settings, wanted
 
 
-EDGE_CASES = ["energy_nan", "terms_inf", "energy_inf", "diagonal_huge", "diagonal_imag_huge",
+EDGE_CASES = ["energy_nan", "terms_inf", "energy_inf", "diagonal_huge", "diagonal_imag_huge", "cross_word_overflow",
               "diagonal_subnormal", "diagonal_tiny", "solve_pivot_tiny", "solve_pivot_negative",
               "update_overflow", "solution_overflow", "pivot_infinite",
               "pivot_nan", "pivot_tiny", "pivot_subnormal", "delta_nan", "min_energy_nan", "min_energy_inf",
