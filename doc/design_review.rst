@@ -92,7 +92,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - Ten off-diagonal passes and three passes of packed diagonal
        triangles with per-lane operand tables: 13 passes, about 214,000
        cycles.
-     - ``test_unit_accum.py::test_cycles`` (pass count and exact cycle formula in both builds). At the top level ``test_eng_accum.py::test_accum_exponent`` checks ``ENG_ACC_CYC`` between 16,256 cycles a pass and the budget and prints ``ENG_PASSES`` without checking it (13 passes and 212,834 cycles in the large build, 10 and 163,401 in the small build). In the large build that test is an expected failure because of its fit loss, so its DR-8 check does not gate there.
+     - ``test_unit_accum.py::test_cycles`` (pass count and exact cycle formula in both builds). At the top level ``test_eng_accum.py::test_accum_exponent`` checks ``ENG_ACC_CYC`` between 16,256 cycles a pass and the budget and prints ``ENG_PASSES`` without checking it (13 passes and 212,834 cycles in the large build, 10 and 163,401 in the small build).
    * - DR-9
      - The CFR delay line holds two samples in a 64-bit word, so the three
        sideband bits of each sample do not fit.

@@ -234,9 +234,7 @@ Top-level tests
        within 1.0 dB of float64, capture buffer and matrix window refused
        during processing and answered after it, and ``ENG_ACC_CYC`` and
        ``ENG_MAT_CYC`` within their budgets (DR-8, ``ENG_PASSES`` is only
-       printed). The large build is an expected failure: there the
-       matrix at block exponent 0 solves 1.45 dB worse than float64 with
-       the current alignment, above the 1.0 dB that the test allows
+       printed)
    * - ``test_eng_abort.py``
      - an engine soft reset and a path soft reset in alignment and in
        accumulation and adaptation disabled in alignment, each counted in

@@ -1,5 +1,3 @@
-import pytest
-
 import hdfe_model_accum as accum
 import hdfe_model_adapt as adapt
 import pa_model
@@ -51,12 +49,8 @@ def residual_rise(run, found):
     return adapt.residual_rise(z, u, result.complex_entries(), run.table)
 
 
-def test_accum_exponent(sim, hdfe_build, request):
+def test_accum_exponent(sim, hdfe_build):
     """Two captures a block exponent apart, bit for bit; bus access during and after processing; DR-8 figures."""
-    if hdfe_build == "large":
-        request.applymarker(pytest.mark.xfail(
-            strict=True, reason="with the refined alignment the large build's matrix at block exponent 0 solves "
-                                "1.45 dB worse than float64, above the 1.0 dB this test allows"))
     ant = 0
     params = pa_model.default_loop(7)
     levels = ((0, 0.25), (150_000, 0.05))
