@@ -247,7 +247,13 @@ scaled, rotated copy of another, for five pairs.
      - 8
 
 This leaves a margin of 2.7 (K = 40) and 4.6 (K = 24) to the healthy
-captures and of 3.1 to a copied function. The solve ends at the first
+captures and of 3.1 to a copied function. The table was measured with
+FP32 matrix entries and envelope powers without shifts. With the
+complex block words and the shifts of ``doc/accumulator.rst``, the model
+outcome of ``dv/tests/test_unit_solver.py`` on the same 48 modulated
+captures gives a smallest p_i / eps of 21.86 (K = 40) and 35.12
+(K = 24), margins of 2.7 and 4.4. The tone and copy rows were not
+measured again. The solve ends at the first
 pivot that fails. For a tone this is usually pivot 1, the first power
 function of LUT 0, which the PA noise (60 dB under the output) gives a
 small part of its own, up to p_1 = 6.7 eps at an rms level of 0.1. The

@@ -113,6 +113,8 @@ the unit against a calculation written from its document.
        the block-exponent clamp, stream gaps, abort and reset in mid-pass,
        every matrix word bit for bit against an independent implementation of
        ``doc/accumulator.rst`` and against float64 within its bound, the
+       per-power shifts with ``z_peak`` on and just above every threshold
+       for both exponent parities, a mantissa that rounds up to the clamp, the
        cycle formula, the entry order over the whole triangle, the same
        1,024 words from the engine-test model, and the checker's stop on a
        stream sample that no pass requested
@@ -120,9 +122,11 @@ the unit against a calculation written from its document.
      - ``dv/tests/test_unit_solver.py``: random well-conditioned and
        ill-conditioned problems against ``numpy.linalg.lstsq``, the pivot
        threshold on both sides, a collinear matrix, a constant-envelope
-       tone, all-zero and zero-basis matrices, too few terms, non-finite
-       values, NaN, infinite, negative, subnormal and tiny entries and
-       settings against the refusal reasons and the FP32 model (a solve
+       tone, all-zero and zero-basis matrices, too few terms, a NaN or
+       infinite energy entry, matrix words whose rounding to FP32 overflows,
+       ties, carries and results just below 2^-126 in that rounding,
+       negative, subnormal and tiny entries and settings against the
+       refusal reasons and the FP32 model (a solve
        pivot below 2^-125 after the check passed, overflow in a trailing
        update and in the back substitution, an ``ADAPT_PIVOT`` whose eighth
        is flushed, infinite or NaN), ``ADAPT_MIN_N`` at every leading-one
@@ -426,7 +430,8 @@ testbench for a measurement.
    * - file
      - checks
    * - ``test_eng_model.py``
-     - the engine model without RTL: the reciprocal and the FP32 packing,
+     - the engine model without RTL: the reciprocal, the FP32 packing and
+       the complex block matrix word, the per-power envelope shifts,
        the accumulator's entry order, the alignment model against every
        bound of the accuracy table of ``doc/alignment.rst`` at four gains
        without noise and at 60, 40 and 30 dB, noise-free delays made by the

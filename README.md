@@ -170,7 +170,9 @@ flow. Their last results are listed below.
   fraction refined by two least-squares delay-gradient steps, Farrow
   filter, gain, phase and error power), an output-stationary
   normal-equation accumulator with 64 lanes (32 in the small build) in wide
-  fixed point rounded to FP32, an FP32 complex Cholesky solver with a
+  fixed point, with a block exponent and a shift for each envelope power
+  and its sums rounded to complex block words (a shared exponent and two
+  28-bit mantissas), an FP32 complex Cholesky solver with a
   loaded condition check and diagonal loading, a LUT builder with damping
   against the live set, and a controller with evaluation, rollback and
   halts. The loop closes from the register reset values. Each antenna
@@ -181,8 +183,12 @@ flow. Their last results are listed below.
   matrix, cross vector and coefficients are readable through the AXI4
   window, with a status word that tells a coherent coefficient set from
   one cut short by an abort, and a matrix-only mode leaves the solve to
-  software.
-- APB4 register file (every access takes exactly one wait state) and a
+  software. The matrix is precise enough for software to solve it without
+  loading: on the closed-loop captures of `test_eng_accum.py` the fit
+  loses 0.22 dB (large) and 0.09 dB (small) against float64 least
+  squares on the same stream.
+- APB4 register file (every access takes exactly one wait state, and a
+  commit request is decoded from the access's setup phase) and a
   128-bit AXI4 window with the ownership rules of `doc/interface.rst`.
 
 ## Results
@@ -191,7 +197,7 @@ flow. Their last results are listed below.
 | --- | --- | --- | --- |
 | PAPR at 0.01% of the CCDF, 100 MHz 256-QAM OFDM, RTL output | 7.5 dB or less | 7.34 dB | `make papr` |
 | EVM after CFR, same signal | 3.5% or less | 2.77% | `make papr` |
-| ACLR of the testbench PA, uncorrected | near -32 dBc | -32.0 dBc | `make aclr` |
+| ACLR of the testbench PA, uncorrected | near -32 dBc | -32.00 dBc | `make aclr` |
 | ACLR at the PA output after five adaptation iterations, large build, antennas 0 to 3 (four PA models), all adapting round robin | better than -45 dBc | -58.5, -60.4, -60.2 and -57.4 dBc (from -32.4, -33.6, -32.9 and -32.8) | `make aclr-loop` |
 | same, small build, antennas 0 and 1 (two PA models) | better than -45 dBc | -57.8 and -59.4 dBc (from -32.4 and -33.5) | `make aclr-loop` |
 | end of capture to flip request (`ADAPT_LAT_MAX`), large build, K = 40 | under 368,640 cycles | 301,491 | `make aclr-loop` |
@@ -199,6 +205,7 @@ flow. Their last results are listed below.
 | accumulation, large build (`ENG_ACC_CYC`, 13 passes) | about 210,000 cycles | 212,834 | `make test` (`test_eng_accum.py`) |
 | accumulation, small build (10 passes) | | 163,401 | `make test` (`test_eng_accum.py`) |
 | alignment, both builds | | 49,443 cycles | `make test` (`test_unit_align.py`) |
+| fit of the matrix solved in float64 without loading, first closed-loop capture, against float64 least squares on the same stream | 1.0 dB or less (the test's limit) | 0.22 dB large, 0.09 dB small (1.45 and 0.63 dB with the FP32 entries before) | `make test` (`test_eng_accum.py`) |
 | solver, K = 40 and K = 24 | | 33,735 and 10,903 cycles | `make test` (`test_unit_solver.py`) |
 | alignment error power without noise, through the receiver model, gains 0.25 to 1.5 | -65 dB or less (`doc/alignment.rst`) | -66.0 to -68.2 dB | `make test` (`test_eng_model.py`) |
 | condition check at reset values: captures accepted, degenerate cases refused | every one | 24 of 24 captures a build accepted, every tone, copy, collinear, empty and too-few case refused | `make test` (`test_unit_solver.py`) |
@@ -220,16 +227,21 @@ with no refusal and no rollback, and every built LUT bank equals the
 builder model bit for bit and every solve is within 1e-6 times the
 condition number of `numpy.linalg.lstsq`. `make aclr-loop` adapts every
 antenna of both builds. `test_loop_targets.py` checks the same targets on
-every `make test` with one antenna a build (large antenna 0 with the
-first PA model, -58.8 dBc, and small antenna 1 with the second, -58.8
-dBc), so that CI stays within its time. `make papr`, `make aclr` and `make
-aclr-loop` were not run on this release or the one before. The RTL has
-changed since their run in
-the builder, the controller (claims and run settings taken at the start of
-a run), the solver's comparison with a NaN threshold, the observation
-schedule and the capture buffer (a macro-count parameter whose default
-keeps the design as it was). `test_loop_targets.py` passed on this
-release in the final `.ci/run`.
+every `make test` with one antenna a build, so that CI stays within its
+time. Its figures before the matrix format changed were -58.8 dBc for
+large antenna 0 with the first PA model and small antenna 1 with the
+second. `make aclr` (the PA model alone) was run on this release. `make
+papr` was run on the commit before this release's changes to the register
+file's commit decode, the accumulator and the solver. None of these
+touches the transmit path, and the run checks that the RTL's DAC stream
+equals the model's. `make aclr-loop` was not run on this release or the
+two before it, so its figures above come from RTL that has changed since
+in the builder, the controller (claims and run settings taken at the
+start of a run), the solver's comparison with a NaN threshold and its
+reading of the matrix, the observation schedule, the capture buffer (a
+macro-count parameter whose default keeps the design as it was) and the
+accumulator's envelope shifts and matrix words. `test_loop_targets.py`
+passed on this release in the final `.ci/run`.
 
 The whole large-build top did not finish synthesis on this machine, so
 `make synth` synthesizes each unit on its own at full size (large-build
@@ -252,25 +264,36 @@ one go, so its wall time is not measured.
 
 | unit | cells | area (um2) | worst setup slack (ps) | RTL | make target |
 | --- | --- | --- | --- | --- | --- |
-| hdfe_ne_accum (kept hierarchy, 68 lanes mapped once) | 1,216,840 | 148,970.9 | 1,237.0 | this release (before a refactor of one grid function) | `make synth` |
+| hdfe_ne_accum (kept hierarchy, 68 lanes mapped once) | 1,216,840 | 148,970.9 | 1,237.0 | two releases before; its front end and write-back converter changed since (below) | `make synth` |
 | hdfe_dpd_actuator (kept hierarchy, ABC area script; 25 macros) | 501,858 | 65,812.7 | 363.3 | this release | `make synth` |
 | hdfe_align (kept hierarchy) | 293,817 | 37,300.2 | 808.7 | this release | `make synth` |
 | hdfe_cfr_stage | 125,005 | 19,466.9 | 812.9 | unchanged since its run | `make synth` |
-| hdfe_solver (7 macros) | 81,839 | 12,683.7 | 348.3 | this release | `make synth` |
+| hdfe_solver (7 macros) | 81,839 | 12,683.7 | 348.3 | release before; the matrix word conversion of `hdfe_solver_prep` was added since | `make synth` |
 | hdfe_obs_capture (24 capture macros) | 62,736 | 73,860.2 | 245.7 | this release | `make synth` |
 | hdfe_tx_output | 54,507 | 7,036.7 | 56.2 | unchanged since its run | `make synth` |
 | hdfe_dpd_basis | 46,215 | 5,553.4 | 193.0 | this release | `make synth` |
 | hdfe_lut_builder (3 macros) | 36,414 | 5,880.4 | 287.6 | this release | `make synth` |
-| hdfe_apb_regs | 30,124 | 3,862.2 | 116.0 | this release | `make synth` |
+| hdfe_apb_regs | 29,681 | 3,808.0 | 131.5 | this release, before its setup-phase registers were also loaded in reset | `make synth` |
 | hdfe_polar_clip | 28,089 | 3,466.2 | 200.3 | unchanged since its run | `make synth` |
 | hdfe_hb_interp | 14,308 | 1,896.9 | 1,319.5 | unchanged since its run | `make synth` |
 | hdfe_axi_window | 12,376 | 1,682.5 | 351.1 | this release | `make synth` |
 | hdfe_adapt_ctrl | 12,535 | 1,775.0 | 203.0 | this release | `make synth` |
 | hdfe_obs_sched | 7,265 | 852.9 | 62.3 | this release | `make synth` |
-| hdfe_commit_engine | 1,531 | 236.6 | 224.8 | this release | `make synth` |
+| hdfe_commit_engine | 1,531 | 236.6 | 224.8 | this release, with the commit request path's split | `make synth` |
 | hdfe_tx_ingress | 778 | 111.8 | 412.5 | unchanged since its run | `make synth` |
 
-Every unit meets 2,712 ps. The glue modules (`hdfe_tx_path`,
+Two modules of this release's accumulator were synthesized on their own
+with `make synth` (`SYN_UNITS`): `hdfe_ne_front` with the envelope shifts
+(22,993 cells, 3,621.5 um2, +920.7 ps, from 22,663 cells and +1,209 ps
+before) and the matrix word converter `hdfe_ne_mat_word` (2,594 cells,
+398.0 um2, +1,155.1 ps). The whole accumulator and the solver were not
+synthesized again, because their runs take 30 minutes and more and need
+more memory than was free beside the layouts. The register file's commit
+request now comes from registers loaded in the APB setup phase, and the
+SDC splits the commit request path between the commit engine's flags
+(out by 25% of the period), the register file's gating (to 50%) and the
+commit engine's request inputs (from 50%), with the reason in the SDC.
+Every unit in the table meets 2,712 ps. The glue modules (`hdfe_tx_path`,
 `hdfe_adapt_engine` with its register block and matrix memory, and
 `hdfe_top`) are not synthesized on their own.
 
@@ -300,6 +323,7 @@ those units is unchanged.
 | hdfe_adapt_regs (of hdfe_adapt_engine) | whole | 13,982 | 0 | 1,804.9 | 35.2% | 32.7 | 29.3 | 548.9 | 57.3 | routed, 0 DRC |
 | hdfe_align_corr (2 of the correlator's 16 lanes) | reduced | 16,980 | 0 | 2,172.8 | 40.5% | 959.5 | 53.0 | 1,465.9 | 47.3 | routed, 0 DRC |
 | hdfe_solver_cmac (of hdfe_solver) | sub-unit | 23,968 | 0 | 3,419.4 | 41.5% | 392.6 | 51.7 | 1,075.4 | 25.0 | routed, 0 DRC |
+| hdfe_polar_clip | whole | 26,989 | 0 | 3,481.0 | 40.3% | 217.5 | 36.2 | 987.7 | 49.2 | routed, 0 DRC |
 | hdfe_axi_window | whole | 14,005 | 0 | 1,891.0 | 28.2% | 221.5 | 31.9 | 393.7 | 50.3 | routed, 0 DRC, release before |
 | hdfe_dpd_lut_lane (one of the actuator's 24 LUT lanes) | sub-unit | 11,741 | 1 | 1,788.7 | 41.2% | 1,077.3 | 8.9 | 1,330.5 | 37.5 | routed, 0 DRC, release before |
 | hdfe_dpd_mag (of hdfe_dpd_basis) | sub-unit | 6,644 | 0 | 863.4 | 40.4% | 319.2 | 96.0 | 1,036.0 | 48.2 | routed, 0 DRC, release before |
@@ -310,7 +334,6 @@ synthesis and the worst WC slack after the last step that finished.
 | layout | size | cells | macros | last step finished | setup WC | why it stopped |
 | --- | --- | --- | --- | --- | --- | --- |
 | hdfe_apb_regs | whole | 30,124 | 0 | global route | -0.3 | stopped in detailed route to free memory; the worst path runs from the bus ports to `req_valid` and the shadow-to-active copy |
-| hdfe_polar_clip | whole | 28,089 | 0 | global route | 175.5 | detailed route killed once by the kernel for memory and stopped once to free memory for the final `.ci/run` |
 | hdfe_lut_builder | whole | 36,414 | 3 | clock tree | 43.9 | not continued, no memory for it |
 | hdfe_adapt_mat (of hdfe_adapt_engine) | whole | 25,089 | 8 | clock tree | 435.7 | not continued, no memory for it |
 | hdfe_obs_capbuf (2 of the 8 macros of each signal, of hdfe_obs_capture) | reduced | 14,967 | 6 | detailed placement | 512.2 | the clock tree step stops at the resizer's buffer limit after 4,246 hold buffers, with -229.0 ps hold left at the macros' write-data pins and at the registers fed from the bus ports |
@@ -339,4 +362,12 @@ synthesis and the worst WC slack after the last step that finished.
 | An idle-antenna run has room for one round of captures more than its actions need in round robin, so a build of the held antenna that fails twice (a refused solve or a rollback) ends the run with an action not taken, and a rollback of another antenna while the flip waits fails the wait checks. | The loop at reset values has neither refusals nor rollbacks (`test_loop_targets.py`), and a capture step simulates about 330,000 cycles. Each run refuses every solve of its first step after the hold, so its captures are taken again on the next antennas and the later steps shift. |
 | A path reset's clearing of the tap idle count cannot be seen at the ports. | The path leaves reset muted, and the tap beats that follow clear the count anyway. `test_unit_obs.py::test_obs_tap_idle` checks it in the unit bench. |
 | The observation schedule grew by 781 cells (45 flip-flops) with the idle-tap counts, and its worst setup slack fell from 100.7 to 62.3 ps on a path the change did not touch. | The four 11-bit counters should need fewer cells. The cause was not found. |
+| Four outputs of the register file (`ovp_clear`, `meter_ready_clear`, `meter_overrun_clear` and `eng_reg_sel`) are still decoded from the APB pins in the access cycle, and the shadow-to-active copy `land_copy` reaches the register file from the commit engine's 64-bit time compare in the same cycle. | With 40% of the period as input and as output delay, the register file gets 20% for the first four, and they are its worst paths in `make synth` (+131.5 to +173.6 ps). The unit budgets of `land_copy` (704 ps of logic in the commit engine at synthesis, then the register file's copy into `active_reg`) add up to more than one cycle, so a top-level path may fail although both units meet their own constraints. Neither was changed. |
+| The unit SDC counts input delays from the ideal clock edge while each layout's registers capture on the propagated clock, so the setup checks of input paths are optimistic by the capturing register's clock insertion delay (250 to 480 ps in the capture buffer's layout). | The capture buffer's minimum input delay includes 240 ps for the launching register's insertion delay, below the earliest register clock of its own layout, because its hold repair ran out of buffers without it. The other units keep the plain 5% minimum. A virtual I/O clock with the expected latency would be consistent for both checks, but the flow makes every clock propagated. |
+| The capture buffer's layout passes the clock tree step and global route but has not been routed in detail, and it has 40 max-slew violations after global route (worst 508 ps against 320 ps), which `syn/pnr_report.py` does not check. | Its macros' clocks arrive 100 to 150 ps after its registers' at the BC corner, and 1,764 hold buffers pay for it. Its detailed route passed 11.9 GB and was stopped to keep memory for the final `.ci/run` and the other layouts. |
+| The solver rounds every Gram and cross entry to FP32 as it reads it, so an on-chip solve without loading (`ADAPT_DELTA` 0) does not gain from the block words. | On 16 requantized copies of the first closed-loop capture the unloaded FP32 solve loses 0.16 to 28.0 dB (large) and 0.03 to 1.96 dB (small) against float64. With `ADAPT_DELTA` at 1e-6 or 1e-5 it stays within 0.02 dB of the loaded float64 fit. The block words serve the software solve of the matrix-only mode. |
+| The solver bench no longer feeds infinite or NaN Gram and cross entries. | The block words cannot hold them. Words whose rounding to FP32 overflows take their place and refuse with reason 4, and the energy entry, still FP32, keeps its NaN and infinity cases. |
+| `doc/solver.rst`'s condition-check table was measured with FP32 entries and powers without shifts. | Its modulated row was measured again with the block words (smallest p_i / eps 21.86 and 35.12, margins 2.7 and 4.4), the tone and copy rows were not. |
+| The leading-zero count of `hdfe_ne_fp32` appears again in `hdfe_ne_mat_word`. | The two converters were kept apart to keep the change small. A shared include like `hdfe_merge.vh` would serve both. |
+| The order in which `make test` hands out tests comes from a fixed table of durations in `dv/tests/conftest.py`, measured once. | As tests change, the order gets worse but never wrong. |
 | Only 16 mutant rows were drawn for the engine and protection units. | Their 8,700 lines would warrant about 32 at the density of the first table. The draw was held at 16 to keep the mutant run inside the CI time. |
