@@ -45,7 +45,9 @@ Ports
 -----
 
 Every port is synchronous to ``clk``. Per-antenna streams are packed
-vectors, antenna 0 in the least significant slice.
+vectors, antenna 0 in the least significant slice. The APB port is an APB4
+completer and the AXI port an AXI4 subordinate without lock, cache,
+protection, QoS, region or user signals.
 
 .. list-table::
    :header-rows: 1
@@ -98,21 +100,142 @@ vectors, antenna 0 in the least significant slice.
      - out
      - 1
      - high while the RF switch is settling after a change of ``obs_ant_sel``
-   * - ``s_apb_*``
-     - 
-     - 
-     - APB4 completer: ``paddr`` (16), ``psel``, ``penable``, ``pwrite``,
-       ``pwdata`` (32), ``pstrb`` (4), ``pprot`` (3), ``pready``,
-       ``prdata`` (32), ``pslverr``
-   * - ``s_axi_*``
-     - 
-     - 
-     - AXI4 subordinate: ``aw`` and ``ar`` channels with ``id``
-       (``AXI_ID_W``), ``addr`` (24), ``len`` (8), ``size`` (3),
-       ``burst`` (2), ``valid``, ``ready``; ``w`` with ``data`` (128),
-       ``strb`` (16), ``last``, ``valid``, ``ready``; ``b`` with ``id``,
-       ``resp``, ``valid``, ``ready``; ``r`` with ``id``, ``data``,
-       ``resp``, ``last``, ``valid``, ``ready``
+   * - ``s_apb_paddr``
+     - in
+     - 16
+     - byte address
+   * - ``s_apb_psel``
+     - in
+     - 1
+     - select
+   * - ``s_apb_penable``
+     - in
+     - 1
+     - enable, high in the access phase
+   * - ``s_apb_pwrite``
+     - in
+     - 1
+     - write when high, read when low
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - write data
+   * - ``s_apb_pstrb``
+     - in
+     - 4
+     - write strobes, one a byte
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - protection type, ignored
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - high in the second cycle of every access phase
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - read data, zero outside the cycle that presents it
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - error response, zero outside the cycle that presents it
+   * - ``s_axi_awid``
+     - in
+     - ``AXI_ID_W``
+     - write address ID, returned on ``bid``
+   * - ``s_axi_awaddr``
+     - in
+     - 24
+     - write byte address
+   * - ``s_axi_awlen``
+     - in
+     - 8
+     - write burst length minus one
+   * - ``s_axi_awsize``
+     - in
+     - 3
+     - write beat size, 4 (16 bytes) only
+   * - ``s_axi_awburst``
+     - in
+     - 2
+     - write burst type, INCR only
+   * - ``s_axi_awvalid``, ``s_axi_awready``
+     - in, out
+     - 1
+     - write address handshake
+   * - ``s_axi_wdata``
+     - in
+     - 128
+     - write data
+   * - ``s_axi_wstrb``
+     - in
+     - 16
+     - write strobes, one a byte
+   * - ``s_axi_wlast``
+     - in
+     - 1
+     - last write beat, not checked
+   * - ``s_axi_wvalid``, ``s_axi_wready``
+     - in, out
+     - 1
+     - write data handshake
+   * - ``s_axi_bid``
+     - out
+     - ``AXI_ID_W``
+     - write response ID
+   * - ``s_axi_bresp``
+     - out
+     - 2
+     - write response, OKAY, SLVERR or DECERR
+   * - ``s_axi_bvalid``, ``s_axi_bready``
+     - out, in
+     - 1
+     - write response handshake
+   * - ``s_axi_arid``
+     - in
+     - ``AXI_ID_W``
+     - read address ID, returned on ``rid``
+   * - ``s_axi_araddr``
+     - in
+     - 24
+     - read byte address
+   * - ``s_axi_arlen``
+     - in
+     - 8
+     - read burst length minus one
+   * - ``s_axi_arsize``
+     - in
+     - 3
+     - read beat size, 4 (16 bytes) only
+   * - ``s_axi_arburst``
+     - in
+     - 2
+     - read burst type, INCR only
+   * - ``s_axi_arvalid``, ``s_axi_arready``
+     - in, out
+     - 1
+     - read address handshake
+   * - ``s_axi_rid``
+     - out
+     - ``AXI_ID_W``
+     - read data ID
+   * - ``s_axi_rdata``
+     - out
+     - 128
+     - read data
+   * - ``s_axi_rresp``
+     - out
+     - 2
+     - read response, OKAY, SLVERR or DECERR
+   * - ``s_axi_rlast``
+     - out
+     - 1
+     - last beat of a read burst
+   * - ``s_axi_rvalid``, ``s_axi_rready``
+     - out, in
+     - 1
+     - read data handshake
    * - ``time_count``
      - in
      - 64
@@ -635,8 +758,8 @@ Observation registers
    * - 0x0408
      - ``OBS_STATUS``
      - RO
-     - 0 capture running, 1 buffer holds a finished capture, 2 held,
-       3 TDD pattern aligned, 5:4 antenna selected, 6 a slot label has
+     - 0 capture running, 1 buffer holds a finished capture, 2 held
+       (bit 1 and ``OBS_CTRL`` bit 2), 3 TDD pattern aligned, 5:4 antenna selected, 6 a slot label has
        been lost (sticky)
    * - 0x040C
      - ``CAP_TAG``
@@ -667,7 +790,8 @@ Observation registers
    * - 0x0424
      - ``TDD_CTRL``
      - RW
-     - 5:0 slots in the downlink pattern (1 to 40)
+     - 5:0 slots in the downlink pattern (1 to 40). A value of 0 acts as
+       1, and values above 40 act as 40
    * - 0x0428
      - ``TDD_T0_LO``
      - RW
@@ -840,7 +964,7 @@ answer a write with ``pslverr``, and fields not listed read zero.
      - ``ENG_ABORTS``
      - RO
      - 0
-     - aborted processing runs
+     - aborted processing runs, saturating at 2\ :sup:`32` - 1
 
 A run takes ``ENG_CTRL``, ``ADAPT_MARGIN``, ``ADAPT_CEIL`` and
 ``ADAPT_LIMITS`` bits 7:0 in the cycle it starts, the cycle before
@@ -904,6 +1028,47 @@ top.
      - ``ADAPT_STALE``
      - results dropped because the epoch or live bank had changed, and
        flips refused by the commit engine
+
+Status codes
+~~~~~~~~~~~~
+
+The code fields of ``ENG_STATUS`` and ``ADAPT_STAT`` take these values.
+The conditions behind them are given in the adaptation engine chapter
+(``doc/adaptation.rst``) and, for the solver, in ``doc/solver.rst``.
+Codes that are not listed are never read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - code
+     - meaning
+     - C header
+   * - ``ENG_STATUS`` bits 11:8, phase
+     - 0, 1, 2, 3, 4, 6
+     - idle, align, accumulate, solve, build, evaluate
+     - ``HDFE_PHASE_IDLE``, ``HDFE_PHASE_ALIGN``, ``HDFE_PHASE_ACCUM``,
+       ``HDFE_PHASE_SOLVE``, ``HDFE_PHASE_BUILD``, ``HDFE_PHASE_EVAL``
+   * - ``ENG_STATUS`` bits 15:12, solver refusal reason
+     - 0, 1, 2, 3, 4
+     - no refusal yet, too few terms, empty capture, singular, a value
+       that is not finite or an unusable pivot
+     - ``HDFE_SOLVE_OK``, ``HDFE_SOLVE_FEW``, ``HDFE_SOLVE_EMPTY``,
+       ``HDFE_SOLVE_SINGULAR``, ``HDFE_SOLVE_NONFINITE``
+   * - ``ADAPT_STAT`` bits 2:0, iteration state
+     - 0, 1, 2, 3, 4
+     - idle, flip requested, flip landed and waiting for its evaluation,
+       rollback to be requested, rollback requested
+     - ``HDFE_ITER_IDLE``, ``HDFE_ITER_WAIT``, ``HDFE_ITER_EVAL``,
+       ``HDFE_ITER_RETRY``, ``HDFE_ITER_UNDO``
+   * - ``ADAPT_STAT`` bits 11:8, halt reason
+     - 0, 1, 2, 3, 4, 5
+     - none, consecutive rollbacks, consecutive solver refusals, saturated
+       build, error power above ``ADAPT_CEIL``, rollback target no longer
+       live
+     - ``HDFE_HALT_NONE``, ``HDFE_HALT_ROLLBACKS``,
+       ``HDFE_HALT_REFUSALS``, ``HDFE_HALT_SATURATION``,
+       ``HDFE_HALT_CEILING``, ``HDFE_HALT_TARGET``
 
 C header
 ~~~~~~~~
@@ -973,6 +1138,20 @@ bit, ``_LSB`` for the lowest bit of a field and ``_W`` for its width.
      - ``COEF_MAP`` byte fields and the coefficient status word
    * - ``HDFE_WIN_``
      - byte addresses of the memory window
+   * - ``HDFE_MAT_``
+     - complex block word fields (``HDFE_MAT_EXP_LSB``, ``HDFE_MAT_IM_LSB``,
+       ``HDFE_MAT_MANT_W``, ``HDFE_MAT_EXP_OFFSET``) and the matrix memory
+       layout (``HDFE_MAT_WORDS``, ``HDFE_MAT_COEF_BASE``)
+   * - ``HDFE_ENG_MATRIX_ONLY_BIT``
+     - ``ENG_CTRL`` bit 0
+   * - ``HDFE_ID_VALUE``, ``HDFE_SOFT_ENGINE_BIT``
+     - ``ID`` value, ``SOFT_RESET`` bit of the engine
+   * - ``HDFE_REG_ANT_BASE``, ``HDFE_REG_ANT_STRIDE``, ``HDFE_REG_ENG_BASE``,
+       ``HDFE_REG_ENG_LAST``, ``HDFE_ANT_*_BASE``, ``HDFE_ANT_*_LAST``
+     - bounds of the antenna blocks, the engine range and the ranges
+       within an antenna block
+   * - ``HDFE_AXI_RESP_``, ``HDFE_AXI_BURST_INCR``, ``HDFE_AXI_SIZE_FULL``
+     - AXI4 response codes, the burst type and the beat size served
 
 The other definitions in the header are widths and constants of the
 design and are not part of the register map.
@@ -1356,6 +1535,48 @@ of the reset or later reads the coefficient status word as zero. Where a
 read and a write meet on one address the order is free, per 32-bit word:
 the read returns the old or the new word. Software that needs the new
 word waits for the write response.
+
+Matrix and coefficient words
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The matrix memory holds 1,024 matrix entries and 64 coefficient entries
+of 64 bits each, and the window reads entry e of the whole memory at
+0x300000 + 8 e, so coefficient c is entry 0x400 + c. With K =
+``NUM_COEF`` and G_N = K (K + 1) / 2, the matrix entries are laid out as
+follows (``doc/adaptation.rst`` defines the sums).
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry
+     - contents
+     - format
+   * - j (j + 1) / 2 + i, for 0 <= i <= j < K
+     - Gram entry G[i][j]
+     - complex block word
+   * - G_N + i, for 0 <= i < K
+     - cross entry b[i]
+     - complex block word
+   * - G_N + K
+     - energy of the target in bits 31:0, number of terms in bits 63:32
+     - two FP32 values
+   * - other entries up to 1,023
+     - zero after every accumulation
+     - 
+   * - 0x400 + c, for 0 <= c < K
+     - coefficient w[c] of the last accepted solve
+     - complex FP32, real part in bits 31:0, imaginary part in bits 63:32
+   * - 0x400 + K to 0x43E
+     - zero
+     - 
+   * - 0x43F
+     - coefficient status word (below)
+     - 
+
+A complex block word holds a biased exponent X in bits 63:56 and two
+28-bit two's complement mantissas, the imaginary part m_im in bits 55:28
+and the real part m_re in bits 27:0. It stands for
+(m_re + j m_im) 2\ :sup:`X - 153`, and the word 0 stands for zero.
 
 Coefficient status
 ~~~~~~~~~~~~~~~~~~
