@@ -21,6 +21,11 @@ the commit engine, the bank ownership logic and the LUT builder, ``make
 mutants`` runs the mutant table, and ``make equiv`` repeats the equivalence
 proofs of surviving mutants. ``make papr`` measures the crest-factor target on the
 RTL output, and ``make aclr-loop`` the closed-loop targets.
+``make aclr`` measures the ACLR of the testbench PA model alone (see
+`PA and observation models`_). ``make gate-synth``, ``make gate-rtl``, ``make gate``,
+``make gate-engine-rtl`` and ``make gate-units`` run the gate-level tests
+of `Gate-level test`_, and ``make regs`` writes the C register header
+that ``test_regs_header.py`` checks.
 
 Testbench
 ---------
@@ -1008,8 +1013,11 @@ test`` on one antenna a build (large antenna 0, small antenna 1), checks
 the ACLR and latency targets, checks each solve against
 ``numpy.linalg.lstsq`` of the captured basis, compares the LUT contents
 that the builder writes with the model's bit for bit, and fails on a
-refusal or rollback. The figures below were measured on this release's
-RTL.
+refusal or rollback. The figures below were measured on an earlier
+release. ``make aclr-loop`` was not run on this release or the two
+before it, and the RTL has changed since in the builder, the controller,
+the solver, the observation schedule, the capture buffer and the
+accumulator. ``test_loop_targets.py`` passed on this release.
 
 .. list-table:: Closed loop, measured by ``make aclr-loop``
    :header-rows: 1
@@ -1097,3 +1105,14 @@ unwritten macro word is seen only when it changes a known value.
      - fails on 24 beats from cycle 881
    * - second run, macro models starting unknown
      - passes
+
+``make gate-engine-rtl`` runs the same testbench on the netlist with the
+adaptation engine put back as RTL (``dv/gate/rtl_island.py``), because the
+whole netlist does not fit the memory limit in Icarus, and compares its
+trace with the first RTL run. The engine stays idle in this test, so it
+checks the transmit path, the bus ports, the register file and the
+observation units at gate level and the engine's outputs only as RTL.
+``make gate-units`` takes the synthesized netlists of the layouts in
+``GATE_UNIT_LAYOUTS`` out of reset from X and fails when an output stays
+unknown, except the payloads without reset that the Makefile lists, each
+qualified by a valid or start output.
