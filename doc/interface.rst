@@ -1798,6 +1798,18 @@ Where requests meet
        written during a run or in the cycle it starts
      - the run keeps the values it took when it started, and the write
        acts from the next run (see `Adaptation engine registers`_)
+   * - ``ADAPT_DELTA``, ``ADAPT_PIVOT``, ``ADAPT_MIN_E`` or
+       ``ADAPT_MIN_N`` written in the cycle the solve starts (the first
+       cycle in which ``ENG_STATUS`` bits 11:8 read 3) or later in the
+       solve
+     - the solve keeps the values from before the write, and the write
+       acts from the next solve. A write in an earlier cycle of the run is
+       used by the solve
+   * - ``ADAPT_MU`` or ``ADAPT_LIMITS`` bits 31:16 written in the cycle the
+       build starts (the cycle before ``ADAPT_STAT`` bit 5 of the antenna
+       rises) or later in the build
+     - the build keeps the values from before the write, and the write acts
+       from the next build
    * - bus read of the capture buffer meeting the start of a capture or of
        processing
      - a beat is refused (SLVERR) if the cycle in which the buffer takes
