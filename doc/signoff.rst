@@ -1,0 +1,685 @@
+Sign-off
+========
+
+The block is built for one clock of 2,712 ps (368.64 MHz) on the ASAP7
+PDK. Synthesis and layout use the OpenROAD flow from one
+``syn/config.mk`` and ``syn/hdfe.sdc``, timing uses OpenSTA, and the
+gate-level test runs in Icarus Verilog. The targets of the requirements
+and the results of the functional and measurement runs are listed in
+``README.md``. Each table below names the make target that measured it,
+and the text says on which release's RTL it was run and what was not
+run.
+
+Synthesis
+---------
+
+The whole large-build top did not finish synthesis on this machine, so
+``make synth`` synthesizes each unit on its own at full size (large-build
+parameters, per-antenna units once) from one ``syn/config.mk`` and
+``syn/hdfe.sdc`` with the OpenROAD flow's synthesis for ASAP7, and times
+each netlist with OpenSTA at the slow corner against 2,712 ps, data pins
+only, before placement. Bus ports get 40% of the period as maximum input
+and output delay, and stream, reset and timing ports 20%. The engine
+register read path runs in one cycle from the APB address through the
+read selects of ``hdfe_adapt_regs`` and ``hdfe_apb_regs``, so the SDC
+splits that cycle between them. The read data leaves ``hdfe_adapt_regs``
+with 20% of the period as output delay and reaches ``hdfe_apb_regs`` at
+80%. The minimum input delay is 5% of the period and the minimum output
+delay zero, with the reasons in the SDC. ``make synth`` exits with an
+error while any unit fails or does not finish.
+
+The figures in the table come from ``make synth`` runs of one to eight
+units at a time (``SYN_UNITS``). The column "RTL" says whether the run
+was made on this release's RTL of the unit or on an earlier release whose
+RTL of that unit is unchanged. The whole ``make synth`` has not been run
+in one go, so its wall time is not measured.
+
+.. list-table:: Synthesis by ``make synth``, slow corner, 2,712 ps
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um2)
+     - worst setup slack (ps)
+     - RTL
+     - make target
+   * - hdfe_ne_accum (kept hierarchy, 68 lanes mapped once)
+     - 1,216,840
+     - 148,970.9
+     - 1,237.0
+     - two releases before; its front end and write-back converter
+       changed since (below)
+     - ``make synth``
+   * - hdfe_dpd_actuator (kept hierarchy, ABC area script; 25 macros)
+     - 501,858
+     - 65,812.7
+     - 363.3
+     - this release
+     - ``make synth``
+   * - hdfe_align (kept hierarchy)
+     - 293,817
+     - 37,300.2
+     - 808.7
+     - this release
+     - ``make synth``
+   * - hdfe_cfr_stage
+     - 125,005
+     - 19,466.9
+     - 812.9
+     - unchanged since its run
+     - ``make synth``
+   * - hdfe_solver (7 macros)
+     - 81,839
+     - 12,683.7
+     - 348.3
+     - release before; the matrix word conversion of
+       ``hdfe_solver_prep`` was added since
+     - ``make synth``
+   * - hdfe_obs_capture (24 capture macros)
+     - 62,736
+     - 73,860.2
+     - 245.7
+     - this release
+     - ``make synth``
+   * - hdfe_tx_output
+     - 54,507
+     - 7,036.7
+     - 56.2
+     - unchanged since its run
+     - ``make synth``
+   * - hdfe_dpd_basis
+     - 46,215
+     - 5,553.4
+     - 193.0
+     - this release
+     - ``make synth``
+   * - hdfe_lut_builder (3 macros)
+     - 36,414
+     - 5,880.4
+     - 287.6
+     - this release
+     - ``make synth``
+   * - hdfe_apb_regs
+     - 29,681
+     - 3,808.0
+     - 131.5
+     - this release, before its setup-phase registers were also loaded
+       in reset
+     - ``make synth``
+   * - hdfe_polar_clip
+     - 28,089
+     - 3,466.2
+     - 200.3
+     - unchanged since its run
+     - ``make synth``
+   * - hdfe_hb_interp
+     - 14,308
+     - 1,896.9
+     - 1,319.5
+     - unchanged since its run
+     - ``make synth``
+   * - hdfe_axi_window
+     - 12,376
+     - 1,682.5
+     - 351.1
+     - this release
+     - ``make synth``
+   * - hdfe_adapt_ctrl
+     - 12,535
+     - 1,775.0
+     - 203.0
+     - this release
+     - ``make synth``
+   * - hdfe_obs_sched
+     - 7,265
+     - 852.9
+     - 62.3
+     - this release
+     - ``make synth``
+   * - hdfe_commit_engine
+     - 1,531
+     - 236.6
+     - 224.8
+     - this release, with the commit request path's split
+     - ``make synth``
+   * - hdfe_tx_ingress
+     - 778
+     - 111.8
+     - 412.5
+     - unchanged since its run
+     - ``make synth``
+
+Two modules of this release's accumulator were synthesized on their own
+with ``make synth`` (``SYN_UNITS``): ``hdfe_ne_front`` with the envelope
+shifts (22,993 cells, 3,621.5 um2, +920.7 ps, from 22,663 cells and
++1,209 ps before) and the matrix word converter ``hdfe_ne_mat_word``
+(2,594 cells, 398.0 um2, +1,155.1 ps). The whole accumulator and the
+solver were not synthesized again, because their runs take 30 minutes and
+more and need more memory than was free beside the layouts.
+
+The register file's commit request comes from registers loaded in the APB
+setup phase, and the SDC splits the commit request path between the
+commit engine's flags (out by 25% of the period), the register file's
+gating (to 50%) and the commit engine's request inputs (from 50%), with
+the reason in the SDC. Every unit in the table meets 2,712 ps. The glue
+modules (``hdfe_tx_path``, ``hdfe_adapt_engine`` with its register block
+and matrix memory, and ``hdfe_top``) are not synthesized on their own.
+
+Layout
+------
+
+``make pnr`` runs outside CI. It lays out each unit in ``PNR_LAYOUTS``
+with the OpenROAD flow from the same ``syn/config.mk`` and
+``syn/hdfe.sdc``, three at a time (``PNR_JOBS``), and ``syn/pnr_sta.tcl``
+times each routed design at the WC and BC corners. A layout is named by
+its unit, or by unit.small for the small-build parameters.
+``syn/pnr_report.py`` then prints one line per layout and fails on a
+missing report, an unrouted net, a router DRC violation or negative setup
+or hold slack at either corner.
+
+Layout is run at 2,712 ps, and each routed design is timed at the WC and
+BC corners. ``PNR_LAYOUTS`` lists 20 layouts that cover every unit, whole
+where it is under about 40,000 cells and otherwise as its repeated
+sub-unit or with fewer lanes or macros. ``make pnr`` as a whole has not
+been run. The rows below come from ``make pnr`` runs of one to six
+layouts at a time on copies of the sources whose RTL and constraints of
+that unit equal this release's, some continued from their last finished
+step after a stop, and ``syn/pnr_report.py`` prints each row. The AXI
+window, the LUT lane and the magnitude sub-unit were routed on the
+release before, whose RTL of those units is unchanged. Slack is given in
+ps, and cells are counted after layout without fill and tap cells.
+
+.. list-table:: Routed layouts, ``make pnr``
+   :header-rows: 1
+
+   * - layout
+     - size
+     - cells
+     - macros
+     - area (um2)
+     - utilization
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - state
+   * - hdfe_tx_ingress
+     - whole
+     - 910
+     - 0
+     - 129.1
+     - 47.0%
+     - 321.6
+     - 47.1
+     - 445.2
+     - 51.1
+     - routed, 0 DRC
+   * - hdfe_commit_engine
+     - whole
+     - 1,703
+     - 0
+     - 260.9
+     - 44.8%
+     - 162.8
+     - 23.8
+     - 374.9
+     - 51.9
+     - routed, 0 DRC
+   * - hdfe_adapt_ctrl_mem (of hdfe_adapt_engine)
+     - whole
+     - 1,378
+     - 0
+     - 178.9
+     - 52.6%
+     - 188.9
+     - 27.9
+     - 380.2
+     - 47.0
+     - routed, 0 DRC
+   * - hdfe_obs_sched
+     - whole
+     - 7,413
+     - 0
+     - 884.8
+     - 41.8%
+     - 23.0
+     - 58.5
+     - 307.6
+     - 44.1
+     - routed, 0 DRC
+   * - hdfe_adapt_ctrl
+     - whole
+     - 14,098
+     - 0
+     - 1,965.6
+     - 44.4%
+     - 135.6
+     - 28.8
+     - 352.5
+     - 29.3
+     - routed, 0 DRC
+   * - hdfe_hb_interp
+     - whole
+     - 13,539
+     - 0
+     - 1,907.9
+     - 40.4%
+     - 943.4
+     - 37.2
+     - 1,285.4
+     - 51.3
+     - routed, 0 DRC
+   * - hdfe_out_trim (of hdfe_tx_output)
+     - sub-unit
+     - 17,764
+     - 0
+     - 2,155.9
+     - 42.4%
+     - 70.0
+     - 69.3
+     - 901.8
+     - 51.6
+     - routed, 0 DRC
+   * - hdfe_cfr_gen (one of a CFR stage's 8 pulse generators)
+     - sub-unit
+     - 10,991
+     - 0
+     - 1,451.3
+     - 41.1%
+     - 94.9
+     - 39.3
+     - 325.1
+     - 50.8
+     - routed, 0 DRC
+   * - hdfe_ne_lane (one of the accumulator's 68 lanes)
+     - sub-unit
+     - 10,792
+     - 0
+     - 1,396.1
+     - 41.2%
+     - 324.7
+     - 48.5
+     - 1,033.7
+     - 26.9
+     - routed, 0 DRC
+   * - hdfe_adapt_regs (of hdfe_adapt_engine)
+     - whole
+     - 13,982
+     - 0
+     - 1,804.9
+     - 35.2%
+     - 32.7
+     - 29.3
+     - 548.9
+     - 57.3
+     - routed, 0 DRC
+   * - hdfe_align_corr (2 of the correlator's 16 lanes)
+     - reduced
+     - 16,980
+     - 0
+     - 2,172.8
+     - 40.5%
+     - 959.5
+     - 53.0
+     - 1,465.9
+     - 47.3
+     - routed, 0 DRC
+   * - hdfe_solver_cmac (of hdfe_solver)
+     - sub-unit
+     - 23,968
+     - 0
+     - 3,419.4
+     - 41.5%
+     - 392.6
+     - 51.7
+     - 1,075.4
+     - 25.0
+     - routed, 0 DRC
+   * - hdfe_polar_clip
+     - whole
+     - 26,989
+     - 0
+     - 3,481.0
+     - 40.3%
+     - 217.5
+     - 36.2
+     - 987.7
+     - 49.2
+     - routed, 0 DRC
+   * - hdfe_axi_window
+     - whole
+     - 14,005
+     - 0
+     - 1,891.0
+     - 28.2%
+     - 221.5
+     - 31.9
+     - 393.7
+     - 50.3
+     - routed, 0 DRC, release before
+   * - hdfe_dpd_lut_lane (one of the actuator's 24 LUT lanes)
+     - sub-unit
+     - 11,741
+     - 1
+     - 1,788.7
+     - 41.2%
+     - 1,077.3
+     - 8.9
+     - 1,330.5
+     - 37.5
+     - routed, 0 DRC, release before
+   * - hdfe_dpd_mag (of hdfe_dpd_basis)
+     - sub-unit
+     - 6,644
+     - 0
+     - 863.4
+     - 40.4%
+     - 319.2
+     - 96.0
+     - 1,036.0
+     - 48.2
+     - routed, 0 DRC, release before
+
+The other layouts did not finish. The table gives the cells after
+synthesis and the worst WC slack after the last step that finished.
+
+.. list-table:: Layouts that did not finish, ``make pnr``
+   :header-rows: 1
+
+   * - layout
+     - size
+     - cells
+     - macros
+     - last step finished
+     - setup WC
+     - why it stopped
+   * - hdfe_apb_regs
+     - whole
+     - 30,124
+     - 0
+     - global route
+     - -0.3
+     - stopped in detailed route to free memory; the worst path runs
+       from the bus ports to ``req_valid`` and the shadow-to-active copy
+   * - hdfe_lut_builder
+     - whole
+     - 36,414
+     - 3
+     - clock tree
+     - 43.9
+     - not continued, no memory for it
+   * - hdfe_adapt_mat (of hdfe_adapt_engine)
+     - whole
+     - 25,089
+     - 8
+     - clock tree
+     - 435.7
+     - not continued, no memory for it
+   * - hdfe_obs_capbuf (2 of the 8 macros of each signal, of
+       hdfe_obs_capture)
+     - reduced
+     - 14,967
+     - 6
+     - detailed placement
+     - 512.2
+     - the clock tree step stops at the resizer's buffer limit after
+       4,246 hold buffers, with -229.0 ps hold left at the macros'
+       write-data pins and at the registers fed from the bus ports
+
+Gate-level test
+---------------
+
+``make gate-synth`` synthesizes the top at one antenna, 8 LUTs, 24
+coefficients and 4 lanes, the smallest parameter set that holds every
+unit. It runs Yosys on ``syn/gate_synth.tcl`` instead of the flow,
+because the flow's ABC mapping of the accumulator's basis runs out of
+memory. The script reads the RTL with the flow's slang options, keeps the
+hierarchy, builds Booth multipliers, maps the flip-flops with
+``dfflibmap`` to the flow's WC RVT libraries and maps the remaining Yosys
+gates one to one onto ASAP7 cells with ``syn/gate_cells.v``, without ABC.
+The RAM macros stay as fakeram and fakeregfile instances. The run is
+stopped after 45 minutes (``GATE_LIMIT``) or at 8 GiB (``GATE_MEMORY``),
+and ``syn/gate_check.py`` fails it on an unknown or internal Yosys cell or
+a behavioural block before the netlist is put in place.
+
+``make gate`` runs one testbench (``dv/gate/hdfe_gate_tb.v``) from X on
+the RTL and on that netlist in Icarus, with the same memory limit for the
+netlist, and compares the traces of every output with
+``dv/gate/trace_compare.py``. A trace digit that the RTL leaves unknown
+matches any netlist value, because a Verilog arithmetic operator makes its
+whole result unknown when one operand bit is, while the gates compute
+every bit they can. Every other digit must match exactly, an unknown one
+in the netlist included. The RTL half is ``make gate-rtl``, which also
+runs the RTL a second time with the unreset excess registers of the CFR
+generators given known values and fails on any unknown DAC sample while
+``tvalid`` is high. Those registers are the only cause of unknown DAC data
+in the first run (see ``doc/verification.rst``).
+
+Because the whole netlist does not fit the memory limit in Icarus,
+``make gate-engine-rtl`` runs the same test on the netlist with the
+adaptation engine put back as RTL (``dv/gate/rtl_island.py``) and
+compares its trace with the RTL trace of ``make gate``. The engine stays
+idle in this test, so it covers the transmit path, the bus ports, the
+register file and the observation units at gate level, 569,257 of the
+1,452,962 cells, and the engine's outputs only as RTL.
+
+``make gate-units`` takes the synthesized netlists of the seven layouts in
+``GATE_UNIT_LAYOUTS`` out of reset from X in Icarus and fails when an
+output stays unknown, except the unreset payloads that the Makefile lists
+with a valid or start output qualifying each.
+
+These targets need Yosys with the slang plugin, Icarus Verilog, GNU time
+and the ASAP7 platform of the OpenROAD flow. Their last results are
+listed below.
+
+.. list-table:: Gate-level runs
+   :header-rows: 1
+
+   * - target
+     - result
+   * - ``make gate-synth``
+     - finished in 2,338 s at 3.3 GiB peak, with layouts running on the
+       same 8 cores
+   * - netlist
+     - 1,453,322 standard cells counting every module instance (113,058
+       flip-flops) and 61 macros, no unknown cell, internal cell or
+       behavioural block
+   * - ``make gate``, RTL
+     - passes, 4,026 cycles with 3,000 DAC beats in 38 s
+   * - ``make gate-rtl``, second run
+     - passes in 49 s with every valid DAC sample known, and its trace
+       matches the first run's, where it knows 47,200 digits that the
+       first run leaves unknown
+   * - ``make gate``, netlist
+     - fails, Icarus ran out of its 8 GiB after 368 s and 471 s of
+       compiling the netlist in two runs on the release before; not run
+       again on this release
+   * - ``make gate-engine-rtl`` (release before, not run again)
+     - compiled in 148 s at 5.9 GiB and ran in 2,462 s at 2.1 GiB. Every
+       control output is known from the last reset cycle on, and the
+       trace matches the RTL, with 47,200 DAC digits known in the
+       netlist where the RTL leaves them unknown. This run ended in the
+       exact ``cmp`` that the target used before, and
+       ``dv/gate/trace_compare.py`` passes on its two traces
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the Python packages in ``dv/requirements.txt`` and
+ccache where it is missing, runs lint, test, elab, coverage, formal,
+mutants and equiv, and prints the wall and CPU time of each stage and in
+all. Every Verilator build compiles its C++ through ccache, with the cache
+in ``build/ccache`` for ``make test`` and in ``build/mutants/ccache`` for
+the mutant copies, which share one cache. Both stages print its hits and
+misses.
+
+The requirements allow 30 minutes on 8 cores and 3 hours of CPU time. The
+last whole ``.ci/run`` ran on a clean clone with an empty HOME on this
+8-core machine and took 73 min 6 s and 5.34 hours of CPU time, so both
+targets are missed. At 5.3 hours of CPU time a 2-core machine would need
+over 2 hours. Two layouts shared the machine during the run, which
+stretches both wall and CPU time.
+
+.. list-table:: Stages of the last whole ``.ci/run``
+   :header-rows: 1
+
+   * - stage
+     - wall
+     - CPU
+     - result
+   * - setup
+     - 4 s
+     - 4 s
+     - 
+   * - lint
+     - 62 s
+     - 63 s
+     - 
+   * - test
+     - 3,651 s
+     - 16,595 s
+     - 822 passed and 1 expected failure
+   * - elab
+     - 73 s
+     - 93 s
+     - 
+   * - coverage
+     - 22 s
+     - 22 s
+     - 
+   * - formal
+     - 47 s
+     - 76 s
+     - 
+   * - mutants
+     - 527 s
+     - 2,369 s
+     - 8 jobs, failed because the capture buffer's new parameter had moved
+       M08's line
+   * - equiv
+     - 
+     - 
+     - not run, the run stopped after the mutant stage
+   * - all
+     - 73 min 6 s
+     - 5.34 hours
+     - 
+
+With M08's line corrected, ``make mutants`` and ``make equiv`` passed on
+a clean clone of the final commit: mutants in 507 s and 2,313 CPU seconds
+(37 killed by a testbench check, 6 proved equivalent, 2 waived) and equiv
+in 135 s (6 rows proved). The other stages ran on the commit before,
+which differs only in that table row and in documents. The release before
+took 71 min 12 s and 5.07 hours. The test stage grew with the top-level
+settings test (ten closed-loop runs, about 25 CPU minutes), and it is
+bound by the large-build top compile and the longest closed-loop runs
+after it.
+
+Open points
+-----------
+
+Synthesis
+~~~~~~~~~
+
+Synthesis of the alignment unit takes about 60 minutes on a loaded
+machine, at ``make synth``'s limit for it, and the accumulator and the
+actuator take 28 to 54 minutes. Flattened, ABC does not finish them. Kept
+hierarchical, the actuator is mapped with ABC's area script, which makes
+its lanes about 1.4 times larger.
+
+Before placement 888 pins of the accumulator (13 in each of its 68 lanes)
+exceed the 320 ps slew limit at 878.7 ps. They are driven by the per-lane
+control registers, and the netlist is not buffered before placement.
+Setup slack is 1,237.0 ps with no endpoint within 10% of the period.
+
+Four outputs of the register file (``ovp_clear``, ``meter_ready_clear``,
+``meter_overrun_clear`` and ``eng_reg_sel``) are still decoded from the
+APB pins in the access cycle. With 40% of the period as input and as
+output delay, the register file gets 20% for them, and they are its worst
+paths in ``make synth`` (+131.5 to +173.6 ps). The shadow-to-active copy
+``land_copy`` reaches the register file from the commit engine's 64-bit
+time compare in the same cycle. The unit budgets of ``land_copy`` (704 ps
+of logic in the commit engine at synthesis, then the register file's copy
+into ``active_reg``) add up to more than one cycle, so a top-level path
+may fail although both units meet their own constraints. Neither was
+changed.
+
+The observation schedule grew by 781 cells (45 flip-flops) with the
+idle-tap counts, and its worst setup slack fell from 100.7 to 62.3 ps on a
+path the change did not touch. The four 11-bit counters should need fewer
+cells. The cause was not found.
+
+Layout
+~~~~~~
+
+A detailed route here needs about 1.2 GB plus 0.25 GB for every 1,000
+cells, so at most three or four of the larger layouts fit in the
+machine's 23 GB beside a regression, and a route of 10,000 to 24,000
+cells took 75 to 210 minutes with other jobs on the same 8 cores. The
+kernel killed the polar clip's route once for memory, and the register
+file's and the polar clip's routes were stopped to keep memory for the
+others and for the final ``.ci/run``. This was the third attempt at most
+of the unfinished layouts, so they are listed as misses. ``make pnr``
+fails while a layout in ``PNR_LAYOUTS`` does not finish.
+
+The engine registers' read path (-210.7 ps after the clock tree before)
+now has its cycle split between the two register blocks in the SDC, as it
+runs at the top level, and the engine registers route with 32.7 ps. The
+register file keeps -0.3 ps after global route.
+
+The capture buffer's clock tree step fails on hold, not setup. Its
+minimum input delay of 5% of the period (136 ps) does not cover the clock
+tree latency at the six macros' clock pins and the input registers, and
+the resizer stops at its buffer limit. The SDC does not yet model that
+latency (for example with a source latency or a larger minimum input
+delay for the capture ports).
+
+The unit SDC counts input delays from the ideal clock edge while each
+layout's registers capture on the propagated clock, so the setup checks
+of input paths are optimistic by the capturing register's clock insertion
+delay (250 to 480 ps in the capture buffer's layout). The capture
+buffer's minimum input delay includes 240 ps for the launching register's
+insertion delay, below the earliest register clock of its own layout,
+because its hold repair ran out of buffers without it. The other units
+keep the plain 5% minimum. A virtual I/O clock with the expected latency
+would be consistent for both checks, but the flow makes every clock
+propagated.
+
+The capture buffer's layout passes the clock tree step and global route
+but has not been routed in detail, and it has 40 max-slew violations
+after global route (worst 508 ps against 320 ps), which
+``syn/pnr_report.py`` does not check. Its macros' clocks arrive 100 to
+150 ps after its registers' at the BC corner, and 1,764 hold buffers pay
+for it. Its detailed route passed 11.9 GB and was stopped to keep memory
+for the final ``.ci/run`` and the other layouts.
+
+Gate-level test
+~~~~~~~~~~~~~~~
+
+The gate-level test has not run on the whole netlist of the top. ``make
+gate-synth`` finishes in 18 minutes with 1,452,962 cells. Icarus needs
+about 1.5 GB to read that netlist and about 6.4 KB for each cell instance
+it elaborates (0.75 GB for the correlator's 116,561 cells), about 11 GB in
+all, and its compile stopped at the 8 GiB limit. Mapping with ABC gives no
+smaller netlist to fall back on, because the flow's area script ran out of
+memory at 8.8 GB on the accumulator's basis and a plain liberty mapping of
+that module took 3.5 GB and doubled its cells against the generic gates.
+
+The RTL run of the testbench passes from X, and with the engine as RTL the
+other 569,257 cells pass it as well. The engine stays idle in the test,
+so its 883,705 cells have not been simulated. From cycle 1,073 the RTL
+leaves the DAC data unknown, because an idle CFR generator multiplies its
+unreset excess register by a zero tap, which Verilog makes unknown
+although the product is zero in hardware. The netlist computes known
+values there, and the second RTL run of ``make gate-rtl`` gives those
+registers known values and finds every valid DAC sample known. ``make
+gate-units`` passes on the netlists of seven units.
+
+Compact functional models of the combinational cells, one assignment per
+output and checked against the vendor models on every input of 0, 1 and
+X, were tried and saved only about 3% of Icarus's memory on the solver's
+and the basis unit's netlists (843 against 835 MB, and 3.59 against 3.48
+GB), because the cost lies in each cell instance and net. Writing the
+checked expressions inline into a copy of the netlist took the basis
+unit's module to 1.80 GB, which would roughly halve the whole compile, but
+that was not built.
