@@ -328,7 +328,7 @@ module tb_apb_regs #(
     int   ant;
     int   off;
     r = make_reg(R_HOLE, A_NONE, 0, 0, 0, 0);
-    if (addr[1:0] != 2'b00) return r;
+    addr[1:0] = 2'b00;
     case (addr)
       `HDFE_REG_ID: return make_reg(R_ID, A_RO, 0, 0, 0, `HDFE_ID_VALUE);
       `HDFE_REG_BUILD: return make_reg(R_BUILD, A_RO, 0, 0, 0, BUILD_VALUE);
@@ -415,6 +415,10 @@ module tb_apb_regs #(
     return r;
   endfunction
 
+  function automatic logic [15:0] word_addr(input logic [15:0] addr);
+    return {addr[15:2], 2'b00};
+  endfunction
+
   function automatic logic [31:0] byte_mask(input logic [3:0] strb);
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
   endfunction
@@ -430,7 +434,7 @@ module tb_apb_regs #(
   function automatic int eng_index(input logic [15:0] addr);
     int ant;
     int off;
-    if (addr[1:0] != 0) return -1;
+    addr[1:0] = 2'b00;
     if (addr >= `HDFE_REG_ENG_BASE && addr <= `HDFE_REG_ENG_LAST)
       return (addr - `HDFE_REG_ENG_BASE) >> 2;
     if (addr < `HDFE_REG_ANT_BASE || addr >= `HDFE_REG_ANT_BASE + 4 * `HDFE_REG_ANT_STRIDE)
@@ -575,7 +579,7 @@ module tb_apb_regs #(
     bit irq_write_open;
     idle = exact || !psel;
     irq_write_open = !exact && psel && penable && !pready && pwrite &&
-        paddr == `HDFE_REG_IRQ_STATUS;
+        word_addr(paddr) == `HDFE_REG_IRQ_STATUS;
     land_copy = '0;
     ev_landed = '0;
     ev_reject = '0;
@@ -627,7 +631,7 @@ module tb_apb_regs #(
       drive_events(inject_bits);
       inject_bits = 0;
       if (race_irq && psel && penable && (exact ? access_first : pready) && pwrite &&
-          paddr == `HDFE_REG_IRQ_STATUS)
+          word_addr(paddr) == `HDFE_REG_IRQ_STATUS)
         drive_events(race_bits);
       if (chance(input_pct)) randomize_input();
     end
@@ -871,6 +875,8 @@ module tb_apb_regs #(
   int n_landed;
   int n_eng_wr_error;
   int n_resets;
+  int n_unaligned;
+  int n_eng_low_bits;
   bit rst_prev;
 
   function automatic tr_t new_tr();
@@ -1133,6 +1139,7 @@ module tb_apb_regs #(
       else n_zero_strb_hole_ok++;
     end
     if (r.access == A_ENG) n_eng++;
+    if (t.addr[1:0] != 2'b00) n_unaligned++;
 
     if (x_err == 2) n_ambiguous++;
     else if (err != x_err)
@@ -1420,7 +1427,12 @@ module tb_apb_regs #(
             if (req_cancel[r.ant] && r.id == R_COMMIT_CTRL) tr.cancel_count++;
             if (eng_reg_sel) begin
               tr.sel_count++;
-              if (eng_reg_addr !== tr.addr || eng_reg_write !== tr.write) tr.sel_bad = 1;
+              // bits 1:0 of the engine port address are not specified, so either
+              // those of paddr or zero is taken
+              if (word_addr(eng_reg_addr) !== word_addr(tr.addr) || eng_reg_write !== tr.write ||
+                  (eng_reg_addr[1:0] !== 2'b00 && eng_reg_addr[1:0] !== tr.addr[1:0]))
+                tr.sel_bad = 1;
+              if (tr.addr[1:0] != 2'b00 && eng_reg_addr[1:0] != 2'b00) n_eng_low_bits++;
               if (tr.write && tr.strb != 0 &&
                   (eng_reg_wdata !== tr.data || eng_reg_wmask !== byte_mask(
                       tr.strb
@@ -1609,12 +1621,16 @@ module tb_apb_regs #(
 
   // tests
 
-  // every word address: read, write, read, write with random strobes, read
+  // every word address: read, write, read, write with random strobes, read,
+  // then a write with random strobes and a read at one of the unaligned
+  // addresses of the word
   task automatic test_sweep();
     logic [31:0] rdata;
     bit err;
     busy_models();
     for (int addr = 0; addr < 65536; addr += 4) begin
+      logic [15:0] unaligned;
+      unaligned = addr | (1 + (addr >> 2) % 3);
       apb(0, addr, 0, 0, rdata, err);
       apb(1, addr, $urandom(), 4'hf, rdata, err);
       apb(0, addr, 0, 0, rdata, err);
@@ -1622,6 +1638,8 @@ module tb_apb_regs #(
       apb(0, addr, 0, 0, rdata, err);
       apb(1, addr, $urandom(), 4'h0, rdata, err);
       apb(0, addr, 0, 0, rdata, err);
+      apb(1, unaligned, $urandom(), $urandom(), rdata, err);
+      apb(0, unaligned, 0, 0, rdata, err);
     end
   endtask
 
@@ -1709,6 +1727,123 @@ module tb_apb_regs #(
       wr(ant_addr(a, 4 * 14), 32'h1, 1);
       wr(ant_addr(a, 4 * 15), 32'h1, 1);
     end
+  endtask
+
+  // addresses with bits 1:0 set, every strobe case of the interface
+  task automatic test_unaligned();
+    logic [15:0] tag;
+    logic [15:0] trim;
+    logic [15:0] ctrl;
+    logic [15:0] status;
+    logic [31:0] events;
+    quiet_models();
+    commit_hold = '1;
+    tag = ant_addr(0, `HDFE_ANT_TAG_LO);
+    trim = ant_addr(0, 4 * `HDFE_GRP_TRIM);
+    ctrl = ant_addr(0, `HDFE_ANT_COMMIT_CTRL);
+    status = ant_addr(0, `HDFE_ANT_COMMIT_STAT);
+    events = irq_valid_mask() & ~(32'hf << `HDFE_IRQ_REFUSE_LSB);
+    for (int off = 1; off < 4; off++) begin
+      // reads of listed words, holes and missing antennas
+      rd(`HDFE_REG_ID | off, `HDFE_ID_VALUE);
+      rd(`HDFE_REG_BUILD | off, BUILD_VALUE);
+      rd(ant_addr(0, `HDFE_ANT_ACTIVE + 4 * `HDFE_GRP_DPD_CTRL) | off, `HDFE_DEF_DPD_CTRL);
+      rd(ant_addr(0, `HDFE_ANT_CCDF_THRESH) | off, 0);
+      rd(16'h0014 | off, 0, 0, 1);
+      rd(ant_addr(0, `HDFE_ANT_ACTIVE - 4) | off, 0, 0, 1);
+      rd(`HDFE_REG_DL_PATTERN + 4 * `HDFE_DL_SLOTS | off, 0, 0, 1);
+      if (NUM_ANT < 4) rd(ant_addr(NUM_ANT, `HDFE_ANT_TAG_LO) | off, 0, 0, 1);
+      rd(`HDFE_REG_TIME_LO | off, 0, 0);
+      rd(`HDFE_REG_TIME_HI | off, 0, 0);
+
+      // full, partial and zero strobes
+      wr(tag | off, 32'h1122_3344);
+      rd(tag, 32'h1122_3344);
+      wr(tag | off, 32'haabb_ccdd, 0, 4'h5);
+      rd(tag | off, 32'h11bb_33dd);
+      wr(tag | off, 32'h5566_7788, 0, 4'h0);
+      rd(tag | (off ^ 2'b11), 32'h11bb_33dd);
+      wr(tag | off, 32'h5566_7788, 0, 4'h8);
+      rd(tag, 32'h55bb_33dd);
+      wr(trim | off, `HDFE_DEF_TRIM);
+      wr(trim | off, 32'h0123_4567, 0, 4'h6);
+      rd(trim | off, 32'h0023_4500);
+      wr(trim | off, `HDFE_DEF_TRIM);
+      rd(trim, `HDFE_DEF_TRIM);
+
+      // read-only words and holes
+      wr(`HDFE_REG_ID | off, 32'hffff_ffff, 0, 4'h0);
+      wr(`HDFE_REG_ID | off, 32'hffff_ffff, 1);
+      wr(ant_addr(0, `HDFE_ANT_EPOCH) | off, 32'hffff_ffff, 0, 4'h0);
+      wr(ant_addr(0, `HDFE_ANT_ACTIVE) | off, 32'hffff_ffff, 1, 4'h1);
+      rd(ant_addr(0, `HDFE_ANT_ACTIVE), group_default(0));
+      wr(16'h0014 | off, 32'hffff_ffff, 1, 4'h0);
+      wr(16'h0014 | off, 32'hffff_ffff, 1);
+      if (NUM_ANT < 4) wr(ant_addr(NUM_ANT, `HDFE_ANT_TAG_LO) | off, 32'hffff_ffff, 1, 4'h0);
+
+      // byte lanes of the interrupt registers
+      wr(`HDFE_REG_IRQ_ENABLE | off, 32'hffff_ffff, 0, 4'h2);
+      rd(`HDFE_REG_IRQ_ENABLE | off, irq_valid_mask() & 32'h0000_ff00);
+      wr(`HDFE_REG_IRQ_ENABLE | off, 32'hffff_ffff, 0, 4'h0);
+      rd(`HDFE_REG_IRQ_ENABLE, irq_valid_mask() & 32'h0000_ff00);
+      wr(`HDFE_REG_IRQ_ENABLE | off, 0);
+      inject_bits = irq_valid_mask();
+      idle_cycles(3);
+      wr(`HDFE_REG_IRQ_STATUS | off, 32'hffff_ffff, 0, 4'h0);
+      rd(`HDFE_REG_IRQ_STATUS | off, events);
+      wr(`HDFE_REG_IRQ_STATUS | off, 32'hffff_ffff, 0, 4'h1);
+      rd(`HDFE_REG_IRQ_STATUS, events & 32'hffff_ff00);
+      wr(`HDFE_REG_IRQ_STATUS | off, 32'hffff_ffff, 0, 4'he);
+      rd(`HDFE_REG_IRQ_STATUS | off, 0);
+
+      // soft reset
+      wr(`HDFE_REG_SOFT_RESET | off, 32'hffff_ffff, 0, 4'h0);
+      rd(`HDFE_REG_SOFT_RESET | off, 0);
+      wr(`HDFE_REG_SOFT_RESET | off, 32'h1, 0, 4'h1);
+      rd(`HDFE_REG_SOFT_RESET, 32'h1);
+      wr(`HDFE_REG_SOFT_RESET | off, 32'h0);
+
+      // single shot and label clear act only with byte 0
+      wr(`HDFE_REG_OBS_CTRL | off, 32'h0000_000e, 0, 4'he);
+      rd(`HDFE_REG_OBS_CTRL | off, 0, 32'h7);
+      wr(`HDFE_REG_OBS_CTRL | off, 32'h0000_000e, 0, 4'h0);
+      wr(`HDFE_REG_OBS_CTRL | off, 32'h0000_000e, 0, 4'h1);
+      rd(`HDFE_REG_OBS_CTRL | off, 32'h4, 32'h7);
+      wr(`HDFE_REG_OBS_CTRL | off, 32'h0);
+
+      // commit control: request without byte 0, byte 0 alone, a request,
+      // then a cancel with byte 1 alone
+      wr(`HDFE_REG_IRQ_STATUS, 32'hffff_ffff);
+      wr(ctrl | off, 32'h0000_0102, 1, 4'h2);
+      rd(`HDFE_REG_IRQ_STATUS | off, 32'h1 << `HDFE_IRQ_REFUSE_LSB);
+      rd(status | off, 0, 32'h3);
+      wr(ctrl | off, 32'h0000_0112, 0, 4'h1);
+      rd(status, 0, 32'h3);
+      wr(ctrl | off, 32'h0000_0302, 0, 4'h0);
+      rd(status, 0, 32'h3);
+      wr(ctrl | off, 32'h0000_0102, 0, 4'h3);
+      rd(ctrl | off, 32'h2, 32'h0000_0313);
+      rd(status | off, 32'h201, 32'h0000_0303);
+      wr(ctrl | off, 32'h0000_0200, 0, 4'h2);
+      wait_state(0, C_IDLE);
+      rd(status | off, 0, 32'h3);
+      wr(`HDFE_REG_IRQ_STATUS | off, 32'hffff_ffff);
+
+      // the status clears need byte 0
+      wr(ant_addr(0, `HDFE_ANT_OVP_STATUS) | off, 32'h1, 0, 4'he);
+      wr(ant_addr(0, `HDFE_ANT_OVP_STATUS) | off, 32'h1, 0, 4'h0);
+      wr(ant_addr(0, `HDFE_ANT_OVP_STATUS) | off, 32'h1, 0, 4'h1);
+      wr(ant_addr(0, `HDFE_ANT_METER_STATUS) | off, 32'h3, 0, 4'h2);
+      wr(ant_addr(0, `HDFE_ANT_METER_STATUS) | off, 32'h3, 0, 4'h1);
+
+      // engine words go to the engine port
+      rd(`HDFE_REG_ENG_BASE + 4 * off | off, 0, 0, 2);
+      wr(`HDFE_REG_ENG_BASE + 4 * off | off, $urandom(), 2, 4'h3);
+      wr(`HDFE_REG_ENG_BASE + 4 * off | off, $urandom(), 2, 4'h0);
+      rd(ant_addr(0, `HDFE_ANT_COEF_MAP) | off, 0, 0, 2);
+      wr(ant_addr(0, `HDFE_ANT_COEF_MAP) | off, $urandom(), 2, 4'h8);
+    end
+    commit_hold = '0;
   endtask
 
   task automatic test_commit();
@@ -1939,6 +2074,13 @@ module tb_apb_regs #(
   endtask
 
   function automatic logic [15:0] random_addr();
+    logic [15:0] word;
+    word = random_word();
+    if ($urandom_range(3) == 0) word[1:0] = 2'($urandom_range(1, 3));
+    return word;
+  endfunction
+
+  function automatic logic [15:0] random_word();
     int pick;
     int a;
     pick = $urandom_range(99);
@@ -2013,6 +2155,7 @@ module tb_apb_regs #(
     if (n_cancel_pending == 0 && exact) fail("coverage: no pending commit cancelled");
     if (n_landed == 0) fail("coverage: no landing");
     if (n_eng_wr_error == 0) fail("coverage: no engine write error");
+    if (n_unaligned == 0) fail("coverage: no unaligned access");
     if (n_resets == 0) fail("coverage: no reset under traffic");
     if (n_waits[1] == 0 && wait_max > 0) fail("coverage: no access with a wait state");
   endtask
@@ -2065,6 +2208,7 @@ module tb_apb_regs #(
       test_soft_reset();
       test_antennas();
       test_commit();
+      test_unaligned();
     end
     if (test == "sweep" || test == "all") test_sweep();
     if (test == "random" || test == "all") begin
@@ -2087,6 +2231,8 @@ module tb_apb_regs #(
              n_zero_strb_hole_err, n_zero_strb_hole_ok, n_irq_race);
     $display("single-shot pulses in the response cycle instead of the acting cycle: %0d",
              n_single_late);
+    $display("unaligned accesses %0d, engine selects that keep paddr bits 1:0 %0d", n_unaligned,
+             n_eng_low_bits);
     $display(
         "landed %0d, busy refusals %0d, flip refusals %0d, cancels %0d, overpower clears %0d refused %0d, engine write errors %0d, resets %0d",
         n_landed, n_busy_refused, n_flip_refused, n_cancel_pending, n_ovp_cleared, n_ovp_refused,
