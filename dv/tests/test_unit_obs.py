@@ -41,3 +41,10 @@ def test_obs_tap_idle(simulator):
     directory = BUILD / f"run_ant{num_ant}_tap_idle"
     code, log = ub.run(binary, directory, ["+SEED=1", "+TAP_IDLE"], 1)
     ub.expect_pass(code, log, PASS_LINE, forbidden=("Assertion failed",))
+
+
+def test_obs_single_edge(simulator):
+    num_ant, binary = simulator
+    directory = BUILD / f"run_ant{num_ant}_single_edge"
+    code, log = ub.run(binary, directory, ["+SEED=1", "+SINGLE_EDGE"], 1)
+    ub.expect_pass(code, log, PASS_LINE, forbidden=("Assertion failed",))

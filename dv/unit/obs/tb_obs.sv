@@ -384,8 +384,12 @@ module tb_obs;
   // the first symbol of antenna 0
   int edge_leads[3] = '{-3, -4, -2};
 
+  // obs_single high in cycle t is a request taken in cycle t
   logic single_pending = 1'b0;
+  logic single_last = 1'b0;
+  logic single_now;
   logic full = 1'b0;
+  logic full_now;
   logic wanted;
   logic last_wanted = 1'b0;
 
@@ -404,16 +408,26 @@ module tb_obs;
         tap_idle[a] < `HDFE_OBS_TAP_IDLE;
   endfunction
 
-  assign wanted = (obs_ctrl[`HDFE_OBS_CONT_BIT] || single_pending) &&
-      !(obs_ctrl[`HDFE_OBS_HOLD_BIT] && full);
+  // A finished capture clears the requests taken before its last cycle, the
+  // cycle before ev_cap_done, so in the cycle of ev_cap_done only a request
+  // taken in that last cycle is still pending. The buffer is full from the
+  // cycle of ev_cap_done on.
+  assign single_now = ev_cap_done ? single_last : single_pending;
+  assign full_now = full || ev_cap_done;
+  assign wanted = (obs_ctrl[`HDFE_OBS_CONT_BIT] || single_now) &&
+      !(obs_ctrl[`HDFE_OBS_HOLD_BIT] && full_now);
 
   always @(posedge clk) begin
     if (!hw_rst_n) full <= 1'b0;
     else if (ev_cap_done) full <= 1'b1;
     else if (capture_start || bus_wrote) full <= 1'b0;
-    if (!rst_n) single_pending <= 1'b0;
-    else if (obs_single) single_pending <= 1'b1;
-    else if (ev_cap_done) single_pending <= 1'b0;
+    if (!rst_n) begin
+      single_pending <= 1'b0;
+      single_last    <= 1'b0;
+    end else begin
+      single_pending <= obs_single || single_now;
+      single_last    <= obs_single;
+    end
   end
 
   always @(posedge clk) begin
@@ -967,6 +981,65 @@ module tb_obs;
     end
   endtask
 
+  // a single-shot request two cycles before, one cycle before, in and one
+  // cycle after the last cycle of a capture
+  task automatic test_single_edge();
+    int offsets[4] = '{-2, -1, 0, 1};
+    int delay = 5;
+    logic done;
+    $display("test single edge");
+    foreach (offsets[i]) begin
+      int start;
+      int last;
+      int prior;
+      logic again;
+      hardware_reset();
+      all_downlink();
+      obs_settle_time = 16'd8;
+      set_enable(0, 1'b1, delay);
+      check_start = 1'b1;
+      obs_ctrl = 32'h0;
+      obs_single = 1'b1;
+      @(negedge clk);
+      obs_single = 1'b0;
+      wait_start(40000);
+      start = cyc;
+      last  = start + delay + BEATS;
+      $display("  request at last cycle %0d, capture from %0d to %0d", offsets[i], start, last);
+
+      for (int t = last - 3; t <= last + 2; t++) begin
+        wait_until(t);
+        obs_single = (t == last + offsets[i]);
+        if (t == last && (obs_status[1:0] !== 2'b01 || ev_cap_done))
+          fail($sformatf("status %0b in the last cycle of the capture", obs_status[1:0]));
+        if (t == last + 1 && (obs_status[1:0] !== 2'b10 || !ev_cap_done))
+          fail($sformatf("status %0b, done %0b after the last cycle", obs_status[1:0], ev_cap_done));
+      end
+      wait_until(last + 3);
+      obs_single = 1'b0;
+
+      // a request taken in the last cycle or later asks for another capture
+      again = offsets[i] >= 0;
+      prior = starts;
+      wait_until(last + 3 * SYM);
+      if (again && starts != prior + 1)
+        fail($sformatf("request at last cycle %0d: %0d more captures, expected 1", offsets[i],
+                       starts - prior));
+      if (!again && (starts != prior || armed || settling))
+        fail($sformatf("request at last cycle %0d: %0d more captures, armed %0b, expected none",
+                       offsets[i], starts - prior, armed));
+      if (again) begin
+        wait_event(done, 20000);
+        if (!done) fail("second capture discarded");
+        prior = starts;
+        wait_cycles(3 * SYM);
+        if (starts != prior || armed || settling)
+          fail($sformatf("request at last cycle %0d: a third capture", offsets[i]));
+      end
+      check_start = 1'b0;
+    end
+  endtask
+
   // capture tap idle counts
   localparam int TAP_IDLE = `HDFE_OBS_TAP_IDLE;
   localparam int FOREVER = 32'h7fff_ffff;
@@ -1137,6 +1210,8 @@ module tb_obs;
       test_tap_gap();
       test_tap_stop();
       test_tap_resume();
+    end else if ($test$plusargs("SINGLE_EDGE")) begin
+      test_single_edge();
     end else begin
       test_basic();
       test_round_robin();
