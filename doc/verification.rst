@@ -86,10 +86,13 @@ the unit against a calculation written from its document.
        strobe, missing LUT) and the index scale, on both builds, with and
        without stalls, every output word against the reference arithmetic
    * - observation schedule and capture
-     - ``dv/tests/test_unit_obs.py``: random scenarios on three seeds and
-       the idle counts of the capture taps, with four and with two
-       antennas, against the bench's reference of the schedule, the
-       downlink labels and the bus port
+     - ``dv/tests/test_unit_obs.py``: random scenarios on three seeds, the
+       idle counts of the capture taps, and a single-shot request two
+       cycles before, one cycle before, in and one cycle after the last
+       cycle of a capture (only the last two ask for another capture),
+       with four and with two antennas, against the bench's reference of
+       the schedule, the downlink labels and the bus port. The bench takes
+       ``obs_single`` high in cycle t as a request taken in cycle t
    * - FP32 add and multiply
      - ``dv/tests/test_unit_fp.py``: corner pairs and 400,000 random pairs
        of each operation bit for bit against NumPy float32 with subnormals
@@ -151,17 +154,30 @@ the unit against a calculation written from its document.
        landing, which act only from the next run
    * - register file
      - ``dv/tests/test_unit_regs.py``: every word address of the APB space
-       read and written with full, random and zero strobes against a table
-       written from this document and ``hdfe_defs.vh``, reset values, byte
-       merges, the exact wait state, interrupt rules, commit requests and
-       their refusals, exactly one engine select per access, random mixed
-       traffic with gaps and a reset in mid-access, on both builds
+       read and written with full, random and zero strobes, and written
+       with random strobes and read once more at an address with bits 1:0
+       set, against a table written from this document and
+       ``hdfe_defs.vh`` that decodes such an address as its word, reset
+       values, byte merges, unaligned reads and writes with zero, partial
+       and full strobes (read-only words, holes, interrupt and status
+       clears, single shot, a ``COMMIT_CTRL`` request without byte 0, byte
+       0 alone and a cancel with byte 1 alone), the exact wait state,
+       interrupt rules, commit requests and their refusals, exactly one
+       engine select per access, random mixed traffic with a quarter of the
+       addresses unaligned, gaps and a reset in mid-access, on both builds
    * - register header
      - ``dv/tests/test_regs_header.py``: ``sw/hdfe_regs.h`` equal to the
-       output of ``sw/gen_regs.py`` and marked as generated, and the
-       addresses of the global, observation and per-antenna register tables
-       and the antenna block base of ``doc/interface.rst`` equal to the
-       header's
+       output of ``sw/gen_regs.py``, marked as generated and equal define by
+       define to ``hdfe_defs.vh``, and every table of the register chapter
+       of ``doc/interface.rst`` (global, engine, observation, per-antenna,
+       settings group, adaptation status, interrupt bits, default
+       coefficient set, header names and prefixes), the memory window map
+       and the coefficient status word against the header: addresses,
+       offsets, ranges, reset values, stored bits and field positions. A
+       table of ``doc/interface.rst`` that the test does not know fails, and
+       so does a register-map define that is not compared, except the
+       design constants the test lists and the phase, iteration, halt and
+       solver codes of the adaptation and solver chapters
 
 Top-level tests
 ---------------
