@@ -176,13 +176,23 @@ the unit against a calculation written from its document.
        define to ``hdfe_defs.vh``, and every table of the register chapter
        of ``doc/interface.rst`` (global, engine, observation, per-antenna,
        settings group, adaptation status, interrupt bits, default
-       coefficient set, header names and prefixes), the memory window map
-       and the coefficient status word against the header: addresses,
-       offsets, ranges, reset values, stored bits and field positions. A
-       table of ``doc/interface.rst`` that the test does not know fails, and
-       so does a register-map define that is not compared, except the
-       design constants the test lists and the phase, iteration, halt and
-       solver codes of the adaptation and solver chapters
+       coefficient set, status codes, header names and prefixes), the
+       memory window map, the matrix and coefficient entries, the complex
+       block word, the coefficient status word and the widths of the bus
+       and stream ports against the header: addresses, offsets, ranges,
+       reset values, stored bits, field positions and codes. The AXI
+       response and burst codes are compared with their AXI4 encodings. The phase, iteration, halt and refusal tables of
+       ``doc/adaptation.rst`` and ``doc/solver.rst`` must give the same
+       codes as the status code table. Every name of the prefix table must
+       exist in the header, and every compared define must fall under the
+       prefix table or the register naming rule, except the design widths
+       and counts that the test lists. A table of ``doc/interface.rst``
+       that the test neither compares nor lists as holding no define
+       fails, and so does a register-map define that is not compared,
+       except the design constants the test lists. ``HDFE_MU_W`` and
+       ``HDFE_MIN_N_W`` (the ``ADAPT_MU`` and ``ADAPT_MIN_N`` field widths)
+       have no prefix in the prefix table, and that check is an expected
+       failure
 
 Top-level tests
 ---------------

@@ -10,6 +10,8 @@ GENERATOR = ROOT / "sw" / "gen_regs.py"
 HEADER = ROOT / "sw" / "hdfe_regs.h"
 DEFS = ROOT / "rtl" / "include" / "hdfe_defs.vh"
 INTERFACE = ROOT / "doc" / "interface.rst"
+ADAPTATION = ROOT / "doc" / "adaptation.rst"
+SOLVER = ROOT / "doc" / "solver.rst"
 
 # tables of the interface specification that this test compares, by header
 KNOWN_TABLES = {
@@ -24,36 +26,126 @@ KNOWN_TABLES = {
     ("prefix", "contents"),
     ("byte address", "contents"),
     ("bits", "field"),
+    ("field", "code", "meaning", "C header"),
+    ("entry", "contents", "format"),
+    ("port", "direction", "width", "function"),
 }
 
-# tables of the interface specification that hold no register, field or address
+# tables of the interface specification that are not compared
 OTHER_TABLES = {
+    # build parameters, no define
     ("Builds", ("parameter", "large build", "small build")),
-    ("Ports", ("port", "direction", "width", "function")),
+    # latencies, no define
     ("Transmit path", ("stage", "latency")),
+    # bus beats of each memory, no define
     ("Memory window", ("memory", "read beats", "write beats")),
     ("Memory window", ("memory", "read", "write")),
+    # reset behaviour, no define
     ("Resets", ("reset", "clears", "keeps")),
+    # access ordering, no define
     ("Where requests meet", ("case", "outcome")),
 }
 
 # defines with a register prefix that are widths and constants of the design
 # and that this document does not give
 DESIGN_CONSTANTS = {
-    "HDFE_OBS_W", "HDFE_CFR_GENS", "HDFE_OVP_SHUT_DELAY", "HDFE_OVP_SHUT_STEP", "HDFE_METER_SNAP_W",
+    "HDFE_CFR_GENS", "HDFE_OVP_SHUT_DELAY", "HDFE_OVP_SHUT_STEP", "HDFE_METER_SNAP_W",
     "HDFE_GRP_MAPPED",
 }
 
 # path counters of the antenna block, in address order
 PATH_COUNTERS = ("STALL_COUNT", "GAP_COUNT", "CFR1_MISS", "CFR2_MISS", "CLIP_COUNT", "DPD_SAT")
 
-# codes listed in the adaptation and solver chapters
-OTHER_CHAPTERS = ("HDFE_PHASE_", "HDFE_ITER_", "HDFE_HALT_", "HDFE_SOLVE_")
-
 # defines that belong to the register map by their prefix
 MAP_PREFIX = re.compile(
     r"HDFE_(REG|ANT|GRP|DEF|KEEP|IRQ|CC|CS|MODE|OBS|REASON|METER|ES|AS|LIM|COEF|WIN|CFR|DPD|OUT|OVP"
-    r"|PHASE|ITER|HALT|SOLVE|DL|SYMBOLS|CCDF|ENG|SOFT|ID|MU|MIN_N|ADAPT)_")
+    r"|PHASE|ITER|HALT|SOLVE|DL|SYMBOLS|CCDF|ENG|SOFT|ID|MU|MIN_N|ADAPT|MAT|AXI_RESP|AXI_BURST|AXI_SIZE)_")
+
+# compared defines that the specification counts among the widths and
+# constants of the design, outside the prefix table
+GIVEN_CONSTANTS = {
+    "HDFE_APB_ADDR_W", "HDFE_APB_DATA_W", "HDFE_AXI_ADDR_W", "HDFE_AXI_DATA_W", "HDFE_AXI_STRB_W",
+    "HDFE_CPLX_W", "HDFE_DAC_W", "HDFE_OBS_W", "HDFE_TIME_W", "HDFE_TAG_LEAD", "HDFE_SYMBOLS_PER_SLOT",
+    "HDFE_DL_SLOTS", "HDFE_CCDF_BINS", "HDFE_ADAPT_STAT_REGS",
+}
+
+# field widths of ADAPT_MU and ADAPT_MIN_N, whose prefixes the prefix table does not list
+UNLISTED_FIELDS = {"HDFE_MU_W", "HDFE_MIN_N_W"}
+
+# code fields of the status code table: lowest bit and width defines
+CODE_FIELDS = {
+    ("ENG_STATUS", "phase"): ("HDFE_ES_PHASE_LSB", "HDFE_PHASE_W"),
+    ("ENG_STATUS", "solver refusal reason"): ("HDFE_ES_REASON_LSB", "HDFE_SOLVE_REASON_W"),
+    ("ADAPT_STAT", "iteration state"): ("HDFE_AS_STATE_LSB", "HDFE_ITER_W"),
+    ("ADAPT_STAT", "halt reason"): ("HDFE_AS_REASON_LSB", "HDFE_HALT_W"),
+}
+
+# words that pair a code with its row in every code table
+CODE_WORDS = {
+    "HDFE_PHASE_IDLE": "idle",
+    "HDFE_PHASE_ALIGN": "align",
+    "HDFE_PHASE_ACCUM": "accumulate",
+    "HDFE_PHASE_SOLVE": "solve",
+    "HDFE_PHASE_BUILD": "build",
+    "HDFE_PHASE_EVAL": "evaluate",
+    "HDFE_SOLVE_OK": "no refusal",
+    "HDFE_SOLVE_FEW": "too few terms",
+    "HDFE_SOLVE_EMPTY": "empty capture",
+    "HDFE_SOLVE_SINGULAR": "singular",
+    "HDFE_SOLVE_NONFINITE": "not finite",
+    "HDFE_ITER_IDLE": "idle",
+    "HDFE_ITER_WAIT": "flip requested",
+    "HDFE_ITER_EVAL": "flip landed",
+    "HDFE_ITER_RETRY": "rollback to be requested",
+    "HDFE_ITER_UNDO": "rollback requested",
+    "HDFE_HALT_NONE": "none",
+    "HDFE_HALT_ROLLBACKS": "rollbacks",
+    "HDFE_HALT_REFUSALS": "refus",
+    "HDFE_HALT_SATURATION": "saturated",
+    "HDFE_HALT_CEILING": "ADAPT_CEIL",
+    "HDFE_HALT_TARGET": "no longer",
+}
+
+# the solver table gives code 0 as its accept, which the register field
+# also reads before the first refusal
+CHAPTER_WORDS = {"HDFE_SOLVE_OK": "accepted"}
+
+# code tables of the other chapters: document, section, header, code prefix
+# and codes the table leaves out
+CHAPTER_TABLES = [
+    (ADAPTATION, "Controller", ("code", "phase", "ends with"), "HDFE_PHASE_", set()),
+    (ADAPTATION, "Iteration", ("code", "state", "a capture of the antenna"), "HDFE_ITER_", set()),
+    (ADAPTATION, "Halt", ("reason", "condition"), "HDFE_HALT_", {"HDFE_HALT_NONE"}),
+    (SOLVER, "Refusal reasons", ("``reason``", "meaning"), "HDFE_SOLVE_", set()),
+]
+
+# port widths and their defines, with the bits a width unit stands for
+PORT_WIDTHS = {
+    "s_axis_tx_tdata": ("HDFE_CPLX_W", 1),
+    "m_axis_dac_tdata": ("HDFE_DAC_W", 1),
+    "s_axis_obs_tdata": ("HDFE_OBS_W", 1),
+    "time_count": ("HDFE_TIME_W", 1),
+    "s_apb_paddr": ("HDFE_APB_ADDR_W", 1),
+    "s_apb_pwdata": ("HDFE_APB_DATA_W", 1),
+    "s_apb_prdata": ("HDFE_APB_DATA_W", 1),
+    "s_apb_pstrb": ("HDFE_APB_DATA_W", 8),
+    "s_axi_awaddr": ("HDFE_AXI_ADDR_W", 1),
+    "s_axi_araddr": ("HDFE_AXI_ADDR_W", 1),
+    "s_axi_wdata": ("HDFE_AXI_DATA_W", 1),
+    "s_axi_rdata": ("HDFE_AXI_DATA_W", 1),
+    "s_axi_wstrb": ("HDFE_AXI_STRB_W", 1),
+}
+
+# bus ports wider than one bit whose width has no define (the header keeps
+# the values of the AXI codes but not their sizes)
+BUS_PORTS_OTHER = {
+    "s_apb_pprot", "s_axi_awlen", "s_axi_arlen", "s_axi_awsize", "s_axi_arsize",
+    "s_axi_awburst", "s_axi_arburst", "s_axi_bresp", "s_axi_rresp",
+}
+
+# AXI4 encodings of the response and burst names
+AXI_RESP = {"OKAY": 0, "EXOKAY": 1, "SLVERR": 2, "DECERR": 3}
+AXI_BURST = {"FIXED": 0, "INCR": 1, "WRAP": 2}
 
 # fields named in the fields column: register, words that follow the bit
 # position in the specification, and the defines of its lowest bit and width
@@ -521,12 +613,192 @@ def check_aliases(check, tables):
         assert macro in check.checked, f"{macro} of {register} names no register of the tables"
 
 
-def check_prefixes(check, tables):
+def header_names(cell):
+    return re.findall(r"``(HDFE_[\w*]+)``", cell)
+
+
+def prefix_table(tables, text):
+    """Prefixes, whole names and name patterns of the prefix table and the naming rule."""
+    listed = []
     for _, rows in tables_with(tables, ("prefix", "contents")):
         for row in rows:
-            for prefix in names(row[0]):
-                found = any(name.startswith(prefix) for name in check.header)
-                assert found, f"no define with prefix {prefix}"
+            listed += header_names(row[0])
+    rule = re.findall(r"``(HDFE_[A-Z]+_)NAME``", text)
+    assert len(rule) == 3, f"register naming rule not understood: {rule}"
+    return listed, rule
+
+
+def matches(name, entry):
+    if entry.endswith("_"):
+        return name.startswith(entry)
+    if "*" in entry:
+        return re.fullmatch(re.escape(entry).replace(r"\*", r"\w+"), name) is not None
+    return name == entry
+
+
+def check_prefixes_used(check, tables):
+    for _, rows in tables_with(tables, ("prefix", "contents")):
+        for row in rows:
+            entries = header_names(row[0]) + header_names(row[1])
+            assert entries, f"prefix row {row} names no define"
+            for entry in entries:
+                found = any(matches(name, entry) for name in check.header)
+                assert found, f"no define matches {entry} of the prefix table"
+
+
+def unlisted(check, tables, text):
+    """Compared defines that neither the prefix table nor the naming rule covers."""
+    listed, rule = prefix_table(tables, text)
+    return sorted(name for name in check.checked - GIVEN_CONSTANTS
+                  if not any(matches(name, entry) for entry in listed + rule))
+
+
+def check_status_codes(check, tables):
+    (_, rows), = tables_with(tables, ("field", "code", "meaning", "C header"))
+    codes = {}
+    fields = set()
+    for row in rows:
+        register = names(row[0])[0]
+        field = re.fullmatch(r"``\w+`` bits (\d+):(\d+), (.+)", row[0])
+        assert field, f"status code field '{row[0]}' not understood"
+        assert (register, field.group(3)) in CODE_FIELDS, f"status code field '{row[0]}' not known"
+        fields.add((register, field.group(3)))
+        low_name, width_name = CODE_FIELDS[(register, field.group(3))]
+        high, low = int(field.group(1)), int(field.group(2))
+        check.expect(low_name, low, f"{register} {field.group(3)}")
+        check.expect(width_name, high - low + 1, f"{register} {field.group(3)} width")
+        values = [int(value) for value in re.split(r",\s*", row[1])]
+        meanings = [meaning.strip() for meaning in re.split(r",\s+", row[2])]
+        macros = names(row[3])
+        assert len(values) == len(meanings) == len(macros), f"status code row {row} not understood"
+        for value, meaning, macro in zip(values, meanings, macros):
+            assert value < 1 << (high - low + 1), f"{macro} does not fit bits {high}:{low}"
+            check.expect(macro, value, f"{register} {field.group(3)} {meaning}")
+            assert CODE_WORDS[macro] in meaning, f"{macro} is '{meaning}'"
+            codes[macro] = (value, meaning)
+
+        # no other code under the same prefix
+        prefix = re.match(r"HDFE_[A-Z]+_", macros[0]).group()
+        others = {name for name in check.header if name.startswith(prefix)} - set(macros) - {width_name}
+        assert not others, f"codes {sorted(others)} are not in the status code table"
+    assert fields == set(CODE_FIELDS), f"code fields {sorted(set(CODE_FIELDS) - fields)} are missing"
+    return codes
+
+
+def check_chapter_codes(check, tables, chapter):
+    path, section, head, prefix, left_out = chapter
+    codes = check_status_codes(check, tables)
+    found = [rows for table_section, _, table_head, rows in list_tables(path.read_text())
+             if table_section == section and table_head == head]
+    assert len(found) == 1, f"no code table {head} in section {section} of {path.name}"
+    listed = {value: macro for macro, (value, _) in codes.items() if macro.startswith(prefix)}
+    seen = set()
+    for row in found[0]:
+        value = int(row[0])
+        assert value in listed, f"{path.name} {section} lists code {value}, not in the interface"
+        macro = listed[value]
+        word = CHAPTER_WORDS.get(macro, CODE_WORDS[macro])
+        assert word in row[1], f"{path.name} {section} code {value} is '{row[1]}', the interface has {macro}"
+        seen.add(macro)
+    missing = set(listed.values()) - seen - left_out
+    assert not missing, f"{path.name} {section} leaves out {sorted(missing)}"
+
+
+def check_matrix(check, tables, text):
+    memory = re.search(r"The matrix memory holds ([\d,]+) matrix entries and (\d+) coefficient "
+                       r"entries of (\d+) bits each", text)
+    assert memory, "the matrix memory size is not found"
+    entry_bits = int(memory.group(3))
+    check.expect("HDFE_MAT_WORDS", int(memory.group(1).replace(",", "")), "matrix entries")
+    check.expect("HDFE_COEF_WORDS", int(memory.group(2)), "coefficient entries")
+    check.expect("HDFE_MAT_ENTRY_W", entry_bits, "matrix entry width")
+    window = re.search(r"reads entry e of the whole memory at 0x([0-9A-Fa-f]+) \+ (\d+) e, "
+                       r"so coefficient c is entry 0x([0-9A-Fa-f]+) \+ c", text)
+    assert window, "the window address of a matrix entry is not found"
+    base, step, coefficient = int(window.group(1), 16), int(window.group(2)), int(window.group(3), 16)
+    assert step == entry_bits // 8, "window step differs from the entry size"
+    check.expect("HDFE_WIN_MAT_BASE", base, "window address of entry 0")
+    check.expect("HDFE_MAT_COEF_BASE", coefficient, "entry of coefficient 0")
+    check.expect("HDFE_WIN_COEF_BASE", base + step * coefficient, "window address of coefficient 0")
+
+    (_, rows), = tables_with(tables, ("entry", "contents", "format"))
+    assert len(rows) == 7, "matrix entry rows"
+
+    def row_with(column, start):
+        found = [row for row in rows if row[column].startswith(start)]
+        assert len(found) == 1, f"no single matrix entry row with '{start}'"
+        return found[0]
+
+    for contents in ("Gram entry", "cross entry"):
+        assert row_with(1, contents)[2] == "complex block word", f"format of the {contents}"
+    top = re.fullmatch(r"other entries up to ([\d,]+)", row_with(0, "other entries")[0])
+    assert top, "the last matrix entry is not found"
+    check.expect("HDFE_MAT_WORDS", int(top.group(1).replace(",", "")) + 1, "last matrix entry")
+    assert number(row_with(1, "coefficient w[c]")[0]) == coefficient, "entry of coefficient 0"
+    zero_rows = [row[0] for row in rows if row[1] == "zero"]
+    assert len(zero_rows) == 1, "no single row of zero coefficient entries"
+    zero = re.fullmatch(r"0x([0-9A-Fa-f]+) \+ K to 0x([0-9A-Fa-f]+)", zero_rows[0])
+    assert zero and int(zero.group(1), 16) == coefficient, "zero coefficient entries not understood"
+    status = number(row_with(1, "coefficient status word")[0])
+    assert status == int(zero.group(2), 16) + 1, "status word does not follow the zero entries"
+    check.expect("HDFE_COEF_STATUS", status - coefficient, "coefficient status entry")
+    check.expect("HDFE_COEF_WORDS", status - coefficient + 1, "coefficient entries up to the status word")
+    check.expect("HDFE_WIN_COEF_STATUS", base + step * status, "window address of the status word")
+    check.expect("HDFE_MAT_ADDR_W", status.bit_length(), "entry address width")
+
+    word = re.search(r"biased exponent X in bits (\d+):(\d+) and two (\d+)-bit two's complement "
+                     r"mantissas, the imaginary part m_im in bits (\d+):(\d+) and the real part "
+                     r"m_re in bits (\d+):(\d+)\. It stands for \(m_re \+ j m_im\) "
+                     r"2\\ :sup:`X - (\d+)`", text)
+    assert word, "the complex block word is not found"
+    fields = [int(value) for value in word.groups()]
+    assert fields[0] == entry_bits - 1, "exponent is not at the top of the word"
+    check.expect("HDFE_MAT_EXP_LSB", fields[1], "exponent")
+    check.expect("HDFE_MAT_MANT_W", fields[2], "mantissa width")
+    check.expect("HDFE_MAT_IM_LSB", fields[4], "imaginary mantissa")
+    check.expect("HDFE_MAT_MANT_W", fields[3] - fields[4] + 1, "imaginary mantissa width")
+    check.expect("HDFE_MAT_IM_LSB", fields[5] + 1, "real mantissa below the imaginary one")
+    check.expect("HDFE_MAT_MANT_W", fields[5] - fields[6] + 1, "real mantissa width")
+    assert fields[6] == 0, "real mantissa does not start at bit 0"
+    check.expect("HDFE_MAT_EXP_OFFSET", fields[7], "exponent bias")
+
+
+def check_ports(check, tables):
+    found = [rows for section, _, head, rows in tables
+             if section == "Ports" and head == ("port", "direction", "width", "function")]
+    assert len(found) == 1, "the port table is not found"
+    rows = found[0]
+    ports = {}
+    for row in rows:
+        for port in names(row[0]):
+            ports[port] = row
+    assert set(PORT_WIDTHS) <= set(ports), f"ports {sorted(set(PORT_WIDTHS) - set(ports))} are missing"
+
+    # clock, reset, handshake, sideband and ID ports have no define
+    for port, row in ports.items():
+        if port in PORT_WIDTHS:
+            name, scale = PORT_WIDTHS[port]
+            check.expect(name, number(row[2]) * scale, f"width of {port}")
+        elif port.startswith(("s_apb_", "s_axi_")) and re.fullmatch(r"\d+", row[2]) and row[2] != "1":
+            assert port in BUS_PORTS_OTHER, f"width of bus port {port} not compared"
+
+    # AXI beat size, burst type and responses
+    for channel in ("aw", "ar"):
+        size = re.search(r"(\d+) \((\d+) bytes\) only", ports[f"s_axi_{channel}size"][3])
+        assert size, f"beat size of s_axi_{channel}size not found"
+        check.expect("HDFE_AXI_SIZE_FULL", int(size.group(1)), "AXI beat size")
+        beat = number(ports["s_axi_wdata"][2]) // 8
+        assert 1 << int(size.group(1)) == int(size.group(2)) == beat, f"beat size is not {beat} bytes"
+        burst = re.search(r"burst type, (\w+) only", ports[f"s_axi_{channel}burst"][3])
+        assert burst, f"burst type of s_axi_{channel}burst not found"
+        check.expect(f"HDFE_AXI_BURST_{burst.group(1)}", AXI_BURST[burst.group(1)], "AXI burst type")
+    responses = set()
+    for port in ("s_axi_bresp", "s_axi_rresp"):
+        responses |= set(re.findall(r"\b(OKAY|EXOKAY|SLVERR|DECERR)\b", ports[port][3]))
+    for response in responses:
+        check.expect(f"HDFE_AXI_RESP_{response}", AXI_RESP[response], f"AXI response {response}")
+    others = {name for name in check.header if name.startswith("HDFE_AXI_RESP_")}
+    assert others == {f"HDFE_AXI_RESP_{response}" for response in responses}, "AXI responses"
 
 
 def check_window(check, tables):
@@ -579,8 +851,12 @@ def run_checks(header, tables, text):
     check_observation(check, tables, text)
     check_adaptation_status(check, tables)
     check_window(check, tables)
+    check_matrix(check, tables, text)
+    for chapter in CHAPTER_TABLES:
+        check_chapter_codes(check, tables, chapter)
+    check_ports(check, tables)
     check_aliases(check, tables)
-    check_prefixes(check, tables)
+    check_prefixes_used(check, tables)
     return check
 
 
@@ -628,5 +904,40 @@ def test_every_map_define_checked(header, tables, text):
     check = run_checks(header, tables, text)
     left = sorted(name for name in defs_values()
                   if MAP_PREFIX.match(name) and name not in check.checked
-                  and name not in DESIGN_CONSTANTS and not name.startswith(OTHER_CHAPTERS))
+                  and name not in DESIGN_CONSTANTS)
     assert not left, f"defines of the register map that the specification does not give: {left}"
+
+
+def test_status_codes(header, tables):
+    check_status_codes(Checker(header, tables), tables)
+
+
+@pytest.mark.parametrize("chapter", CHAPTER_TABLES, ids=lambda chapter: chapter[1])
+def test_chapter_codes(header, tables, chapter):
+    check_chapter_codes(Checker(header, tables), tables, chapter)
+
+
+def test_matrix_words(header, tables, text):
+    check_matrix(Checker(header, tables), tables, text)
+
+
+def test_ports(header, tables):
+    check_ports(Checker(header, tables), tables)
+
+
+def test_prefix_table_names_used(header, tables):
+    check_prefixes_used(Checker(header, tables), tables)
+
+
+def test_prefix_table_lists_compared_defines(header, tables, text):
+    check = run_checks(header, tables, text)
+    left = [name for name in unlisted(check, tables, text) if name not in UNLISTED_FIELDS]
+    assert not left, f"compared defines outside the prefix table: {left}"
+
+
+@pytest.mark.xfail(strict=True, reason="the prefix table lists no prefix for the ADAPT_MU and "
+                   "ADAPT_MIN_N fields, which the header names HDFE_MU_W and HDFE_MIN_N_W")
+def test_prefix_table_lists_adapt_fields(header, tables, text):
+    check = run_checks(header, tables, text)
+    left = [name for name in unlisted(check, tables, text) if name in UNLISTED_FIELDS]
+    assert not left, f"compared defines outside the prefix table: {left}"
