@@ -1134,6 +1134,8 @@ bit, ``_LSB`` for the lowest bit of a field and ``_W`` for its width.
      - ``ADAPT_STAT`` fields, iteration states and halt reasons
    * - ``HDFE_LIM_``
      - ``ADAPT_LIMITS`` fields
+   * - ``HDFE_MU_``, ``HDFE_MIN_N_``
+     - ``ADAPT_MU`` and ``ADAPT_MIN_N`` fields
    * - ``HDFE_COEF_``
      - ``COEF_MAP`` byte fields and the coefficient status word
    * - ``HDFE_WIN_``

@@ -189,10 +189,7 @@ the unit against a calculation written from its document.
        and counts that the test lists. A table of ``doc/interface.rst``
        that the test neither compares nor lists as holding no define
        fails, and so does a register-map define that is not compared,
-       except the design constants the test lists. ``HDFE_MU_W`` and
-       ``HDFE_MIN_N_W`` (the ``ADAPT_MU`` and ``ADAPT_MIN_N`` field widths)
-       have no prefix in the prefix table, and that check is an expected
-       failure
+       except the design constants the test lists
 
 Top-level tests
 ---------------

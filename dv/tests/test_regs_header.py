@@ -69,9 +69,6 @@ GIVEN_CONSTANTS = {
     "HDFE_DL_SLOTS", "HDFE_CCDF_BINS", "HDFE_ADAPT_STAT_REGS",
 }
 
-# field widths of ADAPT_MU and ADAPT_MIN_N, whose prefixes the prefix table does not list
-UNLISTED_FIELDS = {"HDFE_MU_W", "HDFE_MIN_N_W"}
-
 # code fields of the status code table: lowest bit and width defines
 CODE_FIELDS = {
     ("ENG_STATUS", "phase"): ("HDFE_ES_PHASE_LSB", "HDFE_PHASE_W"),
@@ -931,13 +928,5 @@ def test_prefix_table_names_used(header, tables):
 
 def test_prefix_table_lists_compared_defines(header, tables, text):
     check = run_checks(header, tables, text)
-    left = [name for name in unlisted(check, tables, text) if name not in UNLISTED_FIELDS]
-    assert not left, f"compared defines outside the prefix table: {left}"
-
-
-@pytest.mark.xfail(strict=True, reason="the prefix table lists no prefix for the ADAPT_MU and "
-                   "ADAPT_MIN_N fields, which the header names HDFE_MU_W and HDFE_MIN_N_W")
-def test_prefix_table_lists_adapt_fields(header, tables, text):
-    check = run_checks(header, tables, text)
-    left = [name for name in unlisted(check, tables, text) if name in UNLISTED_FIELDS]
+    left = unlisted(check, tables, text)
     assert not left, f"compared defines outside the prefix table: {left}"
