@@ -257,12 +257,19 @@ Top-level tests
        state 0
    * - ``test_loop_settings.py``
      - ``ADAPT_MARGIN``, ``ADAPT_CEIL``, the rollback and refusal limits of
-       ``ADAPT_LIMITS`` and the matrix-only bit of ``ENG_CTRL`` written in
-       the alignment of a run: that run decides, halts or stops as the values
-       it took give, and the next run as the written values give, each
-       outcome computed from the alignment and solver models on the dumped
-       captures and matrices and shown to differ between the two values.
-       Both builds
+       ``ADAPT_LIMITS`` and the matrix-only bit of ``ENG_CTRL`` written
+       during a run: that run decides, halts or stops as the values it took
+       give, and the next run as the written values give, each outcome
+       computed from the alignment and solver models on the dumped captures
+       and matrices and shown to differ between the two values. Every
+       setting is written once in the alignment and once late. The late
+       writes are placed from the engine's phase and the phase lengths of
+       the run before, and the test checks the cycles: the margin and the
+       ceiling in the last cycle of the alignment, before the evaluation,
+       and the matrix-only bit and the refusal limit in the last cycle of
+       the accumulation, before the run solves or ends. The ceiling and the
+       rollback limit are also written while the run's rollback waits on a
+       stopped input, before the landing that decides the halt. Both builds
    * - ``test_loop_targets.py``
      - the closed loop of ``make aclr-loop`` on one antenna a build: the
        ACLR target after five updates, ``ADAPT_LAT`` and ``ADAPT_LAT_MAX``
@@ -294,6 +301,19 @@ Top-level tests
        1.0 for that step), so its capture is taken again twice and the
        later actions come one step later than in an undisturbed run. Both
        builds, the small one with antenna 1 beside the held antenna
+   * - ``test_loop_engine_reset.py``
+     - an engine soft reset in a build after its first LUT, with the bank
+       claim set: the claim and the iteration end, no flip is requested in
+       the 8,000 cycles after, the next capture starts a new iteration whose
+       bank equals the builder model, and the capture after it evaluates
+       that update against the alignment model. In a second run antenna 0's
+       input stops during the last LUT of its build, and the engine is reset
+       while the flip waits: the claim and the flip are kept and the state
+       returns to 0. The flip lands on the first sample after the resume,
+       with the DAC beats around it equal to the model, and leaves the
+       antenna in state 0, so its next capture is not evaluated
+       (``ADAPT_ERR`` and ``ADAPT_ROLLBK`` unchanged) and starts a new
+       iteration, which the capture after it evaluates. Both builds
    * - ``test_path_reset_placed.py``
      - a path reset that the engine sees in the first cycle of the
        evaluation (phase 6), and one cycle before, on and after the

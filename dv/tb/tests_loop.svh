@@ -429,6 +429,11 @@
       loop_placed_reset(index, ant, kind, delay);
       return;
     end
+    if (kind == "engine_build" || kind == "settings_end" || kind == "settings_rollback") begin
+      log_event("loop_event", $sformatf("%0d %s", index, kind));
+      loop_late_event(index, ant, kind, phase, delay);
+      return;
+    end
     if (phase >= 0) begin
       loop_wait_phase(phase, matched, value);
       log_event("loop_phase", $sformatf("%0d %0d %0d %08h", index, phase, matched, value));
@@ -795,5 +800,179 @@
     case (name)
       "loop_run": loop_test_run();
       default: found = 1'b0;
+    endcase
+  endtask
+
+  // per-phase length of the last completed occurrence, watched only with +PHASES
+  longint loop_phase_start[16];
+  longint loop_phase_cycles[16];
+
+  initial begin
+    int last;
+    for (int p = 0; p < 16; p++) begin
+      loop_phase_start[p]  = -1;
+      loop_phase_cycles[p] = -1;
+    end
+    if (obs_arg("PHASES", 0) != 0) begin
+      last = 0;
+      forever begin
+        @(posedge clk);
+        #1;
+        if (mon_phase != last) begin
+          if (loop_phase_start[last] >= 0) loop_phase_cycles[last] = mon_now - loop_phase_start[last];
+          loop_phase_start[mon_phase] = mon_now;
+          last = mon_phase;
+        end
+      end
+    end
+  end
+
+  // waits from just after a clock edge for the run to enter a phase; gives up when it ends
+  task automatic loop_enter_phase(input int phase, output bit seen);
+    longint first;
+    first = mon_now;
+    seen  = 1'b0;
+    forever begin
+      @(posedge clk);
+      #1;
+      if (mon_phase == phase) begin
+        seen = 1'b1;
+        break;
+      end
+      if (mon_now - first > LOOP_PROCESS_LIMIT) break;
+      if (mon_align_starts != loop_align_mark && mon_phase == 0) break;
+    end
+  endtask
+
+  // the +EV_SET writes made visible offset cycles before the last cycle of the phase,
+  // whose end is predicted from its length in the run before
+  task automatic loop_settings_end(input int index, input int ant, input int phase, input int offset);
+    string path;
+    logic [31:0] value;
+    longint start;
+    longint predicted;
+    longint written;
+    longint ended;
+    longint lead;
+    bit seen;
+    bit err;
+    if (!$value$plusargs($sformatf("EV_SET%0d=%%s", index), path)) begin
+      fail($sformatf("step %0d: +EV_SET%0d is missing", index, index));
+      return;
+    end
+
+    // cycles of one access, from just after an edge to the edge that completes it
+    @(posedge clk);
+    #1;
+    start = mon_now;
+    apb_read(`HDFE_REG_ADAPT_MARGIN, value, err);
+    #1;
+    lead = mon_now - start;
+
+    // the run can be in the phase already, so its start comes from the watcher, a step later
+    loop_enter_phase(phase, seen);
+    #1;
+    start = loop_phase_start[phase];
+    predicted = start + loop_phase_cycles[phase];
+    if (!seen || loop_phase_cycles[phase] < 0 || predicted - 1 - offset - lead < mon_now) begin
+      log_event("loop_late", $sformatf("%0d miss %0d %0d %0d", index, seen, loop_phase_cycles[phase], lead));
+      return;
+    end
+    while (mon_now < predicted - 1 - offset - lead) begin
+      @(posedge clk);
+      #1;
+    end
+    eng_setup(path);
+    #1;
+    written = mon_now;
+    while (mon_phase == phase && mon_now - written < LOOP_PROCESS_LIMIT) begin
+      @(posedge clk);
+      #1;
+    end
+    ended = mon_now;
+    log_event("loop_late", $sformatf("%0d placed start=%0d predicted=%0d written=%0d end=%0d next=%0d lead=%0d",
+                                     index, start, predicted, written, ended, mon_phase, lead));
+    eng_log($sformatf("set%0d", index), `HDFE_REG_ENG_STATUS);
+    eng_log($sformatf("set%0d", index), `HDFE_REG_ENG_CTRL);
+    eng_log($sformatf("set%0d", index), `HDFE_REG_ADAPT_MARGIN);
+    eng_log($sformatf("set%0d", index), `HDFE_REG_ADAPT_CEIL);
+    eng_log($sformatf("set%0d", index), `HDFE_REG_ADAPT_LIMITS);
+  endtask
+
+  // the input held from the capture on, so that a rollback waits for a sample; the +EV_SET
+  // writes go in while it waits, then the input resumes and the rollback lands
+  task automatic loop_settings_rollback(input int index, input int ant);
+    string path;
+    logic [31:0] stat;
+    logic [31:0] status;
+    bit matched;
+    bit err;
+    longint first;
+    if (!$value$plusargs($sformatf("EV_SET%0d=%%s", index), path)) begin
+      fail($sformatf("step %0d: +EV_SET%0d is missing", index, index));
+      return;
+    end
+    pause(ant);
+    first = cycle;
+    matched = 1'b0;
+    forever begin
+      apb_read(ant_reg(ant, `HDFE_ANT_ADAPT_STAT), stat, err);
+      if (!err && (stat[2:0] == 3'd4 || stat[2:0] == 3'd1)) begin
+        matched = 1'b1;
+        break;
+      end
+      apb_read(`HDFE_REG_ENG_STATUS, status, err);
+      if (!err && !status[0]) break;
+      if (cycle - first >= LOOP_PROCESS_LIMIT) break;
+    end
+    log_event("loop_waiting", $sformatf("%0d %0d %08h", index, matched, stat));
+    loop_log_regs($sformatf("waiting%0d", index), ant);
+    eng_setup(path);
+    eng_log($sformatf("set%0d", index), `HDFE_REG_ENG_STATUS);
+    eng_log($sformatf("set%0d", index), `HDFE_REG_ADAPT_CEIL);
+    eng_log($sformatf("set%0d", index), `HDFE_REG_ADAPT_LIMITS);
+    loop_log_regs($sformatf("set%0d", index), ant);
+    stream(ant, 1'b1);
+    loop_wait(ant_reg(ant, `HDFE_ANT_COMMIT_STAT), 32'h0, LOOP_ST_ENG_PENDING | LOOP_ST_ENG_FLIGHT,
+              LOOP_FLIP_LIMIT, matched, status);
+    wait_cycles(8);
+    log_event("loop_resumed", $sformatf("%0d %0d %0d", index, ant, matched));
+    loop_log_regs($sformatf("resumed%0d", index), ant);
+  endtask
+
+  // engine soft reset in the antenna's build, once its claim is set and +EV_AT LUT beats
+  // are written, before the flip request
+  task automatic loop_engine_build(input int index, input int ant, input int writes);
+    logic [31:0] value;
+    int flips;
+    int written;
+    bit matched;
+    bit seen;
+    loop_wait(ant_reg(ant, `HDFE_ANT_ADAPT_STAT), 32'h20, 32'h20, LOOP_PROCESS_LIMIT, matched, value);
+    loop_write_mark = writes;
+    if (matched) loop_mon_wait("writes", seen);
+    if (!matched || !seen) begin
+      log_event("loop_engine_build", $sformatf("%0d miss %0d %08h", index, matched, value));
+      return;
+    end
+    loop_log_regs($sformatf("prereset%0d", index), ant);
+    flips = mon_flips;
+    written = mon_writes;
+    apb_write(`HDFE_REG_SOFT_RESET, OBS_ENGINE);
+    wait_cycles(16);
+    apb_write(`HDFE_REG_SOFT_RESET, 32'h0);
+    loop_log_regs($sformatf("reset%0d", index), ant);
+    wait_cycles(LOOP_FLIP_LIMIT);
+    log_event("loop_engine_build", $sformatf("%0d placed writes=%0d flips=%0d", index, written,
+                                             mon_flips - flips));
+    loop_log_regs($sformatf("after%0d", index), ant);
+  endtask
+
+  task automatic loop_late_event(input int index, input int ant, input string kind, input int phase,
+                                 input int delay);
+    case (kind)
+      "engine_build": loop_engine_build(index, ant, delay);
+      "settings_end": loop_settings_end(index, ant, phase, delay);
+      default: loop_settings_rollback(index, ant);
     endcase
   endtask
