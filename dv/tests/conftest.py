@@ -117,6 +117,16 @@ SECONDS = {
     "test_align_receiver": (55, 35),
     "test_align_err": (55, 35),
     "test_ccdf_matches_papr": (60, 60),
+    # measured without coverage on two workers. Only test_engine_reset_in_build ran in the large
+    # build, and the others are taken there at twice their small figure.
+    "test_engine_reset_in_build": (105, 55),
+    "test_engine_reset_flip_pending": (85, 42),
+    "test_mode_written_before_accumulation_ends": (155, 78),
+    "test_refusal_limit_written_before_solve": (115, 58),
+    "test_ceil_written_before_rollback_lands": (90, 44),
+    "test_rollback_limit_written_before_landing": (65, 33),
+    "test_margin_written_before_evaluation": (60, 30),
+    "test_ceil_written_before_evaluation": (55, 28),
 }
 SHORT = 5
 UNIT_SECONDS = {
