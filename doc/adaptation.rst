@@ -61,7 +61,9 @@ having ``ADAPT_CTRL`` bit 0 cleared (both unless the run is in matrix-only
 mode). ``ENG_ABORTS`` counts aborted runs.
 
 An aborted run changes no iteration state and no adaptation status
-register other than ``ENG_ABORTS``. A run that is aborted in its
+register other than ``ENG_ABORTS``. An evaluation that finished earlier
+in the same run stands, so ``ADAPT_ERR`` keeps the e it wrote and a kept
+update stays live. A run that is aborted in its
 evaluation leaves the antenna in state 2, so the next finished capture of
 the antenna is evaluated against the same e0, and ``ADAPT_ERR`` keeps its
 value. A path soft reset that is asserted in the cycle before the builder
