@@ -220,7 +220,7 @@ passed on this release in the final `.ci/run`.
 | `hdfe_align.v` has about 620 lines of logic, just past the split point. | The equivalence proof of M33 names its peak registers, and the file was left whole. |
 | `.ci/run` misses its targets of 30 minutes on 8 cores and 3 hours of CPU time, and at 5.3 hours of CPU time a 2-core machine would need over 2 hours. | The last whole run took 73 min 6 s and 5.34 hours with two layouts on the machine (release before 71 min 12 s and 5.07 hours). The test stage took 3,651 s and 16,595 CPU seconds (822 passed, 1 expected failure), bound by the large-build top compile and the longest closed-loop runs, and grew with the settings test (ten closed-loop runs, about 25 CPU minutes). Setup 4 s and 4 s, lint 62 s and 63 s, elab 73 s and 93 s, coverage 22 s and 22 s, formal 47 s and 76 s, mutants 527 s and 2,369 s with 8 jobs. The mutant stage failed on M08's moved line, so equiv was not run. With the line corrected both passed on the final commit (mutants 507 s and 2,313 CPU seconds, 37 killed, 6 proved equivalent, 2 waived, equiv 135 s, 6 rows proved). The other stages ran on the commit before. |
 | An accumulation takes 212,834 cycles in the large build against about 210,000 in the requirements. | 13 passes of 16,256 samples need 211,328 cycles before fill and hand-over. |
-| A run's settings written in the exact cycle the run starts, and a write between a run's rollback request and the rollback landing, are checked only in the controller's unit bench (`test_unit_adapt.py::test_adapt_settings`). | `test_loop_settings.py` writes `ADAPT_MARGIN`, `ADAPT_CEIL`, `ADAPT_LIMITS` bits 7:0 and `ENG_CTRL` early in the alignment of a run in both builds, so a design that took the setting between the start and the write would pass it. The testbench has no cycle-placed action to reach the start cycle from the bus. |
+| A run's settings written in the exact cycle the run starts are checked only in the controller's unit bench (`test_unit_adapt.py::test_adapt_settings`). | `test_loop_settings.py` writes `ADAPT_MARGIN`, `ADAPT_CEIL`, `ADAPT_LIMITS` bits 7:0 and `ENG_CTRL` early in the alignment of a run, in the last cycle of the alignment or the accumulation, and while a rollback waits to land, in both builds. The testbench places its writes from events it can observe and has no way to reach the start cycle itself from the bus. The large-build runs of the late writes were first run in the final `.ci/run`. |
 | `ADAPT_MARGIN` resets to 4.0, a wide margin for rollback. | In the four-antenna run a good update raised the error power by a factor of 1.54, so 1.25 rolls back good work and 2.0 leaves 1.1 dB of headroom. |
 | Three lines and three branches stay unhit in the final `.ci/run`: two lines and a branch of `hdfe_align_solve.v`, a case item of `hdfe_solver_prep.v`, a branch of `hdfe_ne_accum.v` and an ingress fill state. | Three ranges of `doc/alignment.rst` cannot be reached with its own arithmetic: the clamp of the first fractional lag (its quotient never exceeds 32,768 in magnitude), an inverse-gain shift above 32 (at most 29 with 16-bit samples) and a zero W at a gain solve after a nonzero correlation peak. The other points were not traced to a range of the specification. None is excluded, so they count against the coverage figure. |
 | Halt reason 5 (rollback to a bank that is no longer a valid target) cannot be reached from the ports. | Only engine flips change the bank while the engine owns it, and disabling adaptation returns the iteration to idle. `test_loop_halts.py::test_bank_changed_while_disabled` checks the specified outcome instead, and its line is excluded from coverage with this reason. |
@@ -229,7 +229,7 @@ passed on this release in the final `.ci/run`.
 | The LUT bus port serves one request at a time, about 8 cycles a 16-byte write. | Loading is not throughput-critical. |
 | The DR-1 tests keep the bus busy through a token's flight but do not write in every single cycle. | The window refuses LUT beats at about 16 beats in 38 cycles. The formal proofs of `make formal` cover every cycle for one antenna. |
 | The formal proof of the LUT port assumes that a flip takes at least 15 cycles from its landing to the actuator, and every proof assumes that the time count never wraps. | The path from the commit engine to the actuator is hundreds of cycles long, and a 64-bit count of 368.64 MHz cycles wraps after about 1,600 years. |
-| The bank claim's end by the engine reset before the flip request is reached only by the controller's unit bench (`test_unit_adapt.py::test_adapt_claim`), and the top-level refusal of a waiting flip by a software commit on the same sample (`test_loop_dr.py::test_dr3_claim_through_flip`) does not read the claim bit. The iteration state after a flip that lands once an engine reset has cleared its iteration (state 0 in `doc/adaptation.rst`) is not checked by a test. | `test_loop_idle_ant.py` ends a waiting flip's claim by its landing, a path reset and a disable, and keeps it through an engine reset, in both builds. An engine reset in the held antenna's build would add a round of captures to runs that are already among the longest of `make test`. `doc/adaptation.rst` does not say whether that landing moves the antenna to state 2, and the runs read state 0. A refusal because the epoch or live bank moved is not told apart from one because a software commit landed on the same sample. |
+| The top-level refusal of a waiting flip by a software commit on the same sample (`test_loop_dr.py::test_dr3_claim_through_flip`) does not read the claim bit, and `test_loop_idle_ant.py::test_idle_engine_reset` does not read the iteration state after the kept flip lands. | `test_loop_engine_reset.py` checks the claim's end by an engine reset during the build and, with the flip held pending through the reset, the landing that leaves the antenna in state 0 without an evaluation, in both builds. A refusal because the epoch or live bank moved is not told apart from one because a software commit landed on the same sample. |
 | An idle-antenna run has room for one round of captures more than its actions need in round robin, so a build of the held antenna that fails twice (a refused solve or a rollback) ends the run with an action not taken, and a rollback of another antenna while the flip waits fails the wait checks. | The loop at reset values has neither refusals nor rollbacks (`test_loop_targets.py`), and a capture step simulates about 330,000 cycles. Each run refuses every solve of its first step after the hold, so its captures are taken again on the next antennas and the later steps shift. |
 | A path reset's clearing of the tap idle count cannot be seen at the ports. | The path leaves reset muted, and the tap beats that follow clear the count anyway. `test_unit_obs.py::test_obs_tap_idle` checks it in the unit bench. |
 | The observation schedule grew by 781 cells (45 flip-flops) with the idle-tap counts, and its worst setup slack fell from 100.7 to 62.3 ps on a path the change did not touch. | The four 11-bit counters should need fewer cells. The cause was not found. |
