@@ -196,9 +196,10 @@ APB read or write, it means the first cycle of its access phase.
 
 Every access must begin with a setup phase and hold ``paddr``,
 ``pwrite``, ``pwdata`` and ``pstrb`` unchanged from its setup phase to its
-end, as APB4 requires. The register file decodes a ``COMMIT_CTRL`` write
-from the values of its setup phase, and the write acts in the first cycle
-of the access phase like any other.
+end, as APB4 requires. The register file decodes a ``COMMIT_CTRL`` write,
+a write to ``OVP_STATUS`` or ``METER_STATUS`` and the selection of an
+engine register from the values of its setup phase, and the access acts in
+the first cycle of the access phase like any other.
 
 Global registers
 ~~~~~~~~~~~~~~~~

@@ -150,6 +150,8 @@ module hdfe_apb_regs #(
   // bus decode
   // only the first cycle of an access acts, so a write, the TIME_HI latch and
   // the engine select happen once although every access takes a wait state
+  // (the engine select and the clear strobes come from setup phase flops
+  // below, one in the first access cycle only)
   reg ready_reg;
   wire apb_access = s_apb_psel & s_apb_penable & ~ready_reg;
   wire apb_write = apb_access & s_apb_pwrite;
@@ -189,8 +191,30 @@ module hdfe_apb_regs #(
   reg ctrl_flip_reg;
   reg ctrl_byte0_reg;
 
+  // The engine register port, the fault clear and the meter clears are
+  // decoded from the setup phase in the same way, so in the access cycle the
+  // engine select and address and the clear strobes come from flops. Each
+  // strobe flop is loaded in every cycle and is one only in the cycle after
+  // a setup phase, the first access cycle.
+  wire setup_phase = s_apb_psel & ~s_apb_penable;
+
+  reg eng_sel_reg;
+  reg eng_write_reg;
+  reg [`HDFE_APB_ADDR_W-1:2] eng_addr_reg;
+
   // A setup phase is taken in reset as well, so an access whose setup phase
   // falls in the last reset cycle acts like any other access.
+  always @(posedge clk) begin
+    eng_sel_reg <= setup_phase & eng_space;
+    if (setup_phase) begin
+      eng_write_reg <= s_apb_pwrite;
+      eng_addr_reg  <= s_apb_paddr[`HDFE_APB_ADDR_W-1:2];
+    end else if (~rst_n) begin
+      eng_write_reg <= 1'b0;
+      eng_addr_reg  <= {(`HDFE_APB_ADDR_W - 2) {1'b0}};
+    end
+  end
+
   always @(posedge clk) begin
     if (setup_ctrl) begin
       ctrl_request_reg <= wr_data[`HDFE_CC_REQUEST_BIT];
@@ -257,14 +281,27 @@ module hdfe_apb_regs #(
         wire shadow_write = ant_write & in_shadow;
 
         // fault clear, refused while a commit could still unmute under the fault
-        wire fault_write = ant_write & (ant_off == `HDFE_ANT_OVP_STATUS) &
-            wr_data[`HDFE_OVP_FAULT_BIT];
-        wire fault_refused = fault_write & (status[`HDFE_CS_FLIGHT_BIT] | land_copy[a]);
-        wire meter_status_write = ant_write & (ant_off == `HDFE_ANT_METER_STATUS);
+        // The fault and meter status writes are decoded in the setup phase and
+        // act in the first access cycle, from flops.
+        wire setup_sel = setup_write & sel;
+        reg fault_write_reg;
+        reg ready_clear_reg;
+        reg overrun_clear_reg;
 
-        assign ovp_clear[a] = fault_write & ~fault_refused;
-        assign meter_ready_clear[a] = meter_status_write & wr_data[`HDFE_METER_READY_BIT];
-        assign meter_overrun_clear[a] = meter_status_write & wr_data[`HDFE_METER_OVERRUN_BIT];
+        always @(posedge clk) begin
+          fault_write_reg <= setup_sel & (ant_off == `HDFE_ANT_OVP_STATUS) &
+              wr_data[`HDFE_OVP_FAULT_BIT];
+          ready_clear_reg <= setup_sel & (ant_off == `HDFE_ANT_METER_STATUS) &
+              wr_data[`HDFE_METER_READY_BIT];
+          overrun_clear_reg <= setup_sel & (ant_off == `HDFE_ANT_METER_STATUS) &
+              wr_data[`HDFE_METER_OVERRUN_BIT];
+        end
+
+        wire fault_refused = fault_write_reg & (status[`HDFE_CS_FLIGHT_BIT] | land_copy[a]);
+
+        assign ovp_clear[a] = fault_write_reg & ~fault_refused;
+        assign meter_ready_clear[a] = ready_clear_reg;
+        assign meter_overrun_clear[a] = overrun_clear_reg;
 
         assign req_valid[a] = ctrl_write_reg & ctrl_request_reg & ~ctrl_bad & ~ctrl_flip_bad;
         assign req_cancel[a] = ctrl_write_reg & ctrl_cancel_reg & ~ctrl_request_reg;
@@ -626,9 +663,9 @@ module hdfe_apb_regs #(
   assign s_apb_prdata = rdata_reg;
   assign s_apb_pslverr = slverr_reg;
 
-  assign eng_reg_sel = apb_access & eng_space;
-  assign eng_reg_write = s_apb_pwrite;
-  assign eng_reg_addr = addr;
+  assign eng_reg_sel = eng_sel_reg;
+  assign eng_reg_write = eng_write_reg;
+  assign eng_reg_addr = {eng_addr_reg, 2'b00};
   assign eng_reg_wdata = s_apb_pwdata;
   assign eng_reg_wmask = wr_mask;
 

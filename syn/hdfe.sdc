@@ -73,22 +73,68 @@ set capture_inputs [get_ports -quiet {
 set_input_delay -min [expr {$bus_delay_min + $capture_latency_min}] -clock clk $capture_inputs
 
 # engine register read path
-# A read of an engine register runs in one cycle from the APB address through
-# the engine registers' read select (hdfe_adapt_regs, reg_addr to reg_rdata)
-# and the register file's response select (hdfe_apb_regs, eng_reg_rdata) into
-# the register file's response register. The address arrives at the bus
-# delay, 40% of the period. The engine registers' select gets the next 40%,
-# so the read data reaches the register file at 80%, and the last 20% covers
-# the register file's select and its register's setup. Both sides use this
-# one split, so the two unit budgets add up to the cycle of the whole path.
-# The minimum delays are those of the other ports.
+# A read of an engine register runs in one cycle from the register file's
+# engine address register through the engine registers' read select
+# (hdfe_adapt_regs, reg_addr to reg_rdata) and the register file's response
+# select (hdfe_apb_regs, eng_reg_rdata) into the register file's response
+# register. The register file loads the engine select, address and write
+# flag from the APB setup phase (APB4 holds them into the access phase), so
+# no bus input lies on this path and the read data has the whole cycle.
+# The select, address and write flag leave the register file's flops by 20%
+# of the period, as from any registered neighbour. The engine registers'
+# select gets the next 60%, so the read data reaches the register file at
+# 80%, and the last 20% covers the register file's select and its
+# register's setup. Both sides use this one split, so the three budgets add
+# up to the cycle of the whole path. The write data and mask still pass
+# from the bus pins and keep the bus delay. The minimum delays are those of
+# the other ports.
+set eng_sel_outputs [get_ports -quiet -filter "direction == output" {
+  eng_reg_sel eng_reg_addr* eng_reg_write
+}]
+set eng_sel_inputs [get_ports -quiet -filter "direction == input" {reg_sel reg_addr* reg_write}]
 set eng_read_outputs [get_ports -quiet {reg_rdata* reg_mapped reg_wr_error}]
 set eng_read_inputs  [get_ports -quiet {eng_reg_rdata* eng_reg_mapped eng_reg_wr_error}]
 
+set_output_delay -max [expr {0.8 * $clk_period}] -clock clk $eng_sel_outputs
+set_output_delay -min 0 -clock clk $eng_sel_outputs
+set_input_delay -max [expr {0.2 * $clk_period}] -clock clk $eng_sel_inputs
+set_input_delay -min $bus_delay_min -clock clk $eng_sel_inputs
 set_output_delay -max [expr {0.2 * $clk_period}] -clock clk $eng_read_outputs
 set_output_delay -min 0 -clock clk $eng_read_outputs
 set_input_delay -max [expr {0.8 * $clk_period}] -clock clk $eng_read_inputs
 set_input_delay -min $bus_delay_min -clock clk $eng_read_inputs
+
+# shadow-to-active copy and fault clear
+# A commit lands, and the register file copies the shadow group into the
+# active group, in the cycle in which its sample is accepted, and a time
+# count jump in that cycle wins over the landing (doc/interface.rst), so
+# land_copy cannot come from a flop. Its other terms are flops of the
+# commit engine (pending slot, mode, forced token, the tag compare's reach
+# flag), and the landing cycle adds the accepted sample and its tuser
+# (accept and accept_sos, the ingress's AND of the tvalid pin with its ready
+# flop, taken at the bus delay like the engine's other inputs), the path
+# reset and the 64-bit jump check of the time count (from 20%). land_copy
+# leaves the commit engine by 55% of the period, which gives its gating 15%
+# after accept and the jump check 35%, and the register file takes it
+# there, so the two budgets add up to the cycle and the register file keeps
+# 45% for the copy's fan-out to the active group's enables. The fault clear
+# (ovp_clear) is a setup phase flop gated with land_copy and the in-flight
+# bit. It leaves the register file by 70%, and the transmit path
+# (ovp_clear) and its output stage (fault_clear) take it there for the
+# fault flop.
+set land_copy_outputs [get_ports -quiet -filter "direction == output" {land_copy}]
+set land_copy_inputs [get_ports -quiet -filter "direction == input" {land_copy*}]
+set fault_clear_outputs [get_ports -quiet -filter "direction == output" {ovp_clear*}]
+set fault_clear_inputs [get_ports -quiet -filter "direction == input" {fault_clear ovp_clear*}]
+
+set_output_delay -max [expr {0.45 * $clk_period}] -clock clk $land_copy_outputs
+set_output_delay -min 0 -clock clk $land_copy_outputs
+set_input_delay -max [expr {0.55 * $clk_period}] -clock clk $land_copy_inputs
+set_input_delay -min $bus_delay_min -clock clk $land_copy_inputs
+set_output_delay -max [expr {0.3 * $clk_period}] -clock clk $fault_clear_outputs
+set_output_delay -min 0 -clock clk $fault_clear_outputs
+set_input_delay -max [expr {0.7 * $clk_period}] -clock clk $fault_clear_inputs
+set_input_delay -min $bus_delay_min -clock clk $fault_clear_inputs
 
 # commit request path
 # A commit request runs in one cycle from the commit engine's busy and owner

@@ -24,7 +24,11 @@ module hdfe_regs_check #(
     input logic [            NUM_ANT-1:0] ev_landed,
     input logic [                   31:0] irq_status_reg,
     input logic [                   31:0] irq_enable_reg,
-    input logic                           irq
+    input logic                           irq,
+    input logic                           eng_reg_sel,
+    input logic [            NUM_ANT-1:0] ovp_clear,
+    input logic [            NUM_ANT-1:0] meter_ready_clear,
+    input logic [            NUM_ANT-1:0] meter_overrun_clear
 );
 
   logic apb_access;
@@ -44,6 +48,17 @@ module hdfe_regs_check #(
   error_in_access_only :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_apb_pslverr |-> apb_access && s_apb_pready);
+
+  // the engine select and the clear strobes, loaded in the setup phase,
+  // act in the first access cycle only
+  strobes_in_first_access_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_reg_sel || (|ovp_clear) || (|meter_ready_clear) || (|meter_overrun_clear) |->
+      apb_access && !s_apb_pready);
+
+  clears_from_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|ovp_clear) || (|meter_ready_clear) || (|meter_overrun_clear) |-> s_apb_pwrite);
 
   requests_from_good_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -113,5 +128,9 @@ bind hdfe_apb_regs hdfe_regs_check #(
     .ev_landed(ev_landed),
     .irq_status_reg(irq_status_reg),
     .irq_enable_reg(irq_enable_reg),
-    .irq(irq)
+    .irq(irq),
+    .eng_reg_sel(eng_reg_sel),
+    .ovp_clear(ovp_clear),
+    .meter_ready_clear(meter_ready_clear),
+    .meter_overrun_clear(meter_overrun_clear)
 );
