@@ -592,17 +592,17 @@ exceed the 320 ps slew limit at 878.7 ps. They are driven by the per-lane
 control registers, and the netlist is not buffered before placement.
 Setup slack is 1,237.0 ps with no endpoint within 10% of the period.
 
-Four outputs of the register file (``ovp_clear``, ``meter_ready_clear``,
-``meter_overrun_clear`` and ``eng_reg_sel``) are still decoded from the
-APB pins in the access cycle. With 40% of the period as input and as
-output delay, the register file gets 20% for them, and they are its worst
-paths in ``make synth`` (+131.5 to +173.6 ps). The shadow-to-active copy
-``land_copy`` reaches the register file from the commit engine's 64-bit
-time compare in the same cycle. The unit budgets of ``land_copy`` (704 ps
-of logic in the commit engine at synthesis, then the register file's copy
-into ``active_reg``) add up to more than one cycle, so a top-level path
-may fail although both units meet their own constraints. Neither was
-changed.
+The register file decodes the fault and meter clears and the engine
+register select, address and write flag in the APB setup phase, so they
+leave it from flops in the access cycle. The shadow-to-active copy
+``land_copy`` cannot come from a flop, because a commit lands in the
+cycle in which its sample is accepted and a time-count jump in that cycle
+wins over the landing. The SDC therefore splits its cycle: ``land_copy``
+leaves the commit engine by 55% of the period and the register file takes
+it there, and the fault clear, gated with ``land_copy``, leaves the
+register file by 70% and reaches the output stage's fault flop there. The
+engine register read runs from the register file's address flop and gets
+60% of the period in ``hdfe_adapt_regs``. The reasons are in the SDC.
 
 The observation schedule grew by 781 cells (45 flip-flops) with the
 idle-tap counts, and its worst setup slack fell from 100.7 to 62.3 ps on a

@@ -233,7 +233,6 @@ passed on this release in the final `.ci/run`.
 | An idle-antenna run has room for one round of captures more than its actions need in round robin, so a build of the held antenna that fails twice (a refused solve or a rollback) ends the run with an action not taken, and a rollback of another antenna while the flip waits fails the wait checks. | The loop at reset values has neither refusals nor rollbacks (`test_loop_targets.py`), and a capture step simulates about 330,000 cycles. Each run refuses every solve of its first step after the hold, so its captures are taken again on the next antennas and the later steps shift. |
 | A path reset's clearing of the tap idle count cannot be seen at the ports. | The path leaves reset muted, and the tap beats that follow clear the count anyway. `test_unit_obs.py::test_obs_tap_idle` checks it in the unit bench. |
 | The observation schedule grew by 781 cells (45 flip-flops) with the idle-tap counts, and its worst setup slack fell from 100.7 to 62.3 ps on a path the change did not touch. | The four 11-bit counters should need fewer cells. The cause was not found. |
-| Four outputs of the register file (`ovp_clear`, `meter_ready_clear`, `meter_overrun_clear` and `eng_reg_sel`) are still decoded from the APB pins in the access cycle, and the shadow-to-active copy `land_copy` reaches the register file from the commit engine's 64-bit time compare in the same cycle. | With 40% of the period as input and as output delay, the register file gets 20% for the first four, and they are its worst paths in `make synth` (+131.5 to +173.6 ps). The unit budgets of `land_copy` (704 ps of logic in the commit engine at synthesis, then the copy into `active_reg`) add up to more than one cycle, so a top-level path may fail although both units meet their own constraints. Neither was changed. |
 | The unit SDC counts input delays from the ideal clock edge while each layout's registers capture on the propagated clock, so the setup checks of input paths are optimistic by the capturing register's clock insertion delay (250 to 480 ps in the capture buffer's layout). | The capture buffer's minimum input delay includes 240 ps for the launching register's insertion delay, because its hold repair ran out of buffers without it, and the other units keep the plain 5%. The flow makes every clock propagated, so a virtual I/O clock is not used. |
 | The capture buffer's layout passes the clock tree step and global route but has not been routed in detail, and it has 40 max-slew violations after global route (worst 508 ps against 320 ps), which `syn/pnr_report.py` does not check. | Its macros' clocks arrive 100 to 150 ps after its registers' at the BC corner, and 1,764 hold buffers pay for it. Its detailed route passed 11.9 GB and was stopped to keep memory for the final `.ci/run` and the other layouts. |
 | The solver rounds every Gram and cross entry to FP32 as it reads it, so an on-chip solve without loading (`ADAPT_DELTA` 0) does not gain from the block words. | On 16 requantized copies of the first closed-loop capture the unloaded FP32 solve loses 0.16 to 28.0 dB (large) and 0.03 to 1.96 dB (small) against float64. With `ADAPT_DELTA` at 1e-6 or 1e-5 it stays within 0.02 dB of the loaded float64 fit. The block words serve the software solve of the matrix-only mode. |
