@@ -15,19 +15,7 @@ module hdfe_ne_fp32 (
   localparam integer TOP = 127 + ACC_W - 1;
   localparam signed [BIASED_W-1:0] TOP_BIAS = TOP[BIASED_W-1:0];
 
-  function [LZ_W-1:0] leading_zeros;
-    input [ACC_W-1:0] bits;
-    integer position;
-    reg found;
-    begin
-      leading_zeros = {LZ_W{1'b0}};
-      found = 1'b0;
-      for (position = ACC_W - 1; position >= 0; position = position - 1) begin
-        if (bits[position]) found = 1'b1;
-        else if (!found) leading_zeros = leading_zeros + 1'b1;
-      end
-    end
-  endfunction
+  `include "hdfe_leading_zeros.vh"
 
   // sign and magnitude
   reg sign_1_reg;

@@ -20,19 +20,7 @@ module hdfe_ne_mat_word (
   localparam signed [BIASED_W-1:0] TOP_BIAS = TOP[BIASED_W-1:0];
   localparam signed [MANT_W:0] MANT_MAX = (1 <<< (MANT_W - 1)) - 1;
 
-  function [LZ_W-1:0] leading_zeros;
-    input [ACC_W-1:0] bits;
-    integer position;
-    reg found;
-    begin
-      leading_zeros = {LZ_W{1'b0}};
-      found = 1'b0;
-      for (position = ACC_W - 1; position >= 0; position = position - 1) begin
-        if (bits[position]) found = 1'b1;
-        else if (!found) leading_zeros = leading_zeros + 1'b1;
-      end
-    end
-  endfunction
+  `include "hdfe_leading_zeros.vh"
 
   // the larger part sets the leading one, and the bitwise or of both
   // magnitudes has it in the same place
