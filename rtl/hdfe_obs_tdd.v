@@ -50,6 +50,19 @@ module hdfe_obs_tdd #(
     end
   endfunction
 
+  // a start of slot reads only symbol 0 of its word
+  function automatic first_symbol;
+    input [LABEL_W-1:0] label;
+    input [`HDFE_DL_SLOTS*WORD_W-1:0] pattern;
+    integer slot;
+    begin
+      first_symbol = 1'b0;
+      for (slot = 0; slot < `HDFE_DL_SLOTS; slot = slot + 1)
+      if (label[SLOT_W] && label[SLOT_W-1:0] == slot[SLOT_W-1:0])
+        first_symbol = pattern[slot*WORD_W];
+    end
+  endfunction
+
   // time compare, split over two stages
   reg  strobe_reg;
   reg  high_greater_reg;
@@ -150,7 +163,7 @@ module hdfe_obs_tdd #(
       reg [PTR_W-1:0] rd_ptr_reg;
       reg [COUNT_W-1:0] count_reg;
       reg [LABEL_W-1:0] tap_label_reg;
-      reg [WORD_W-1:0] head_word_reg;
+      reg head_first_reg;
       reg [WORD_W-1:0] tap_word_reg;
       reg [LOST_W-1:0] lost_reg;
       reg lose_first_reg;
@@ -177,7 +190,7 @@ module hdfe_obs_tdd #(
           rd_ptr_reg     <= {PTR_W{1'b0}};
           count_reg      <= {COUNT_W{1'b0}};
           tap_label_reg  <= {LABEL_W{1'b0}};
-          head_word_reg  <= {WORD_W{1'b0}};
+          head_first_reg <= 1'b0;
           tap_word_reg   <= {WORD_W{1'b0}};
           lost_reg       <= {LOST_W{1'b0}};
           lose_first_reg <= 1'b0;
@@ -191,12 +204,10 @@ module hdfe_obs_tdd #(
           rd_ptr_reg <= rd_ptr_reg + {{(PTR_W - 1) {1'b0}}, pop};
           count_reg <= count_reg + {{(COUNT_W - 1) {1'b0}}, push} - {{(COUNT_W - 1) {1'b0}}, pop};
           tap_label_reg <= tap_label_next;
-          head_word_reg <= label_word(head_label, dl_pattern);
+          head_first_reg <= first_symbol(head_label, dl_pattern);
           tap_word_reg <= label_word(tap_label_next, dl_pattern);
         end
       end
-
-      wire [WORD_W-1:0] slot_word = slot_start ? head_word_reg : tap_word_reg;
 
       always @(*) begin
         if (slot_start) index_now = {SYM_W{1'b0}};
@@ -206,7 +217,8 @@ module hdfe_obs_tdd #(
 
       always @(*) begin
         downlink = 1'b0;
-        if (known_now && index_now < SYM_BEYOND) downlink = slot_word[index_now];
+        if (slot_start) downlink = head_first_reg;
+        else if (known_now && index_now < SYM_BEYOND) downlink = tap_word_reg[index_now];
       end
 
       always @(posedge clk) begin
