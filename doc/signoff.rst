@@ -600,7 +600,7 @@ cycle in which its sample is accepted and a time-count jump in that cycle
 wins over the landing. The SDC therefore splits its cycle: ``land_copy``
 leaves the commit engine by 55% of the period and the register file takes
 it there, and the fault clear, gated with ``land_copy``, leaves the
-register file by 70% and reaches the output stage's fault flop there. The
+register file by 80% and reaches the output stage's fault flop there. The
 engine register read runs from the register file's address flop and gets
 60% of the period in ``hdfe_adapt_regs``. The reasons are in the SDC.
 

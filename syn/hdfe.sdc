@@ -119,9 +119,9 @@ set_input_delay -min $bus_delay_min -clock clk $eng_read_inputs
 # there, so the two budgets add up to the cycle and the register file keeps
 # 45% for the copy's fan-out to the active group's enables. The fault clear
 # (ovp_clear) is a setup phase flop gated with land_copy and the in-flight
-# bit. It leaves the register file by 70%, and the transmit path
-# (ovp_clear) and its output stage (fault_clear) take it there for the
-# fault flop.
+# bit. It leaves the register file by 80%, and the transmit path
+# (ovp_clear) and its output stage (fault_clear) take it there, because on
+# that side it only reaches the enable of one fault flop.
 set land_copy_outputs [get_ports -quiet -filter "direction == output" {land_copy}]
 set land_copy_inputs [get_ports -quiet -filter "direction == input" {land_copy*}]
 set fault_clear_outputs [get_ports -quiet -filter "direction == output" {ovp_clear*}]
@@ -131,9 +131,9 @@ set_output_delay -max [expr {0.45 * $clk_period}] -clock clk $land_copy_outputs
 set_output_delay -min 0 -clock clk $land_copy_outputs
 set_input_delay -max [expr {0.55 * $clk_period}] -clock clk $land_copy_inputs
 set_input_delay -min $bus_delay_min -clock clk $land_copy_inputs
-set_output_delay -max [expr {0.3 * $clk_period}] -clock clk $fault_clear_outputs
+set_output_delay -max [expr {0.2 * $clk_period}] -clock clk $fault_clear_outputs
 set_output_delay -min 0 -clock clk $fault_clear_outputs
-set_input_delay -max [expr {0.7 * $clk_period}] -clock clk $fault_clear_inputs
+set_input_delay -max [expr {0.8 * $clk_period}] -clock clk $fault_clear_inputs
 set_input_delay -min $bus_delay_min -clock clk $fault_clear_inputs
 
 # commit request path
