@@ -151,15 +151,26 @@ gate-synth:
 	cat $(GATE_DIR)/synth/time.txt
 
 # The same testbench runs on the RTL and on the netlist, and both traces of
-# every output must match. The netlist compile and run are held to
-# GATE_MEMORY like synthesis.
+# every output must match. The netlist is simulated as a copy in which every
+# combinational cell is written as assignments (dv/gate/inline_cells.py),
+# because Icarus runs out of GATE_MEMORY on the cell instances. Each inlined
+# cell type must first match its vendor model on every input of 0, 1 and X.
+# The netlist compile and run are held to GATE_MEMORY like synthesis.
 gate: gate-rtl
 	test -f $(GATE_NETLIST)
 	rm -rf $(GATE_DIR)/net
 	mkdir -p $(GATE_DIR)/net
+	set -o pipefail; python3 dv/gate/inline_cells.py $(GATE_NETLIST) $(GATE_DIR)/net/netlist.v \
+	  --cells $(CELL_MODELS) --macros $(SYN_MACROS) --check $(GATE_DIR)/net/cell_check.v \
+	  | tee $(GATE_DIR)/net/cells.txt
+	iverilog -g2005 -s hdfe_cell_check -o $(GATE_DIR)/net/cell_check.vvp $(GATE_DIR)/net/cell_check.v \
+	  $(CELL_MODELS)
+	vvp -n $(GATE_DIR)/net/cell_check.vvp > $(GATE_DIR)/net/cell_check.log
+	grep -E '^(PASS|FAIL)' $(GATE_DIR)/net/cell_check.log | head -n 20
+	$(call GATE_PASSED,$(GATE_DIR)/net/cell_check.log)
 	ulimit -v $(GATE_MEMORY) && $(GATE_TIME) -o $(GATE_DIR)/net/compile_time.txt \
 	  iverilog -g2005 -Irtl/include -s hdfe_gate_tb $(GATE_SIZES) -o $(GATE_DIR)/net/sim.vvp \
-	  dv/gate/hdfe_gate_tb.v dv/gate/hdfe_gate_macros.v $(GATE_NETLIST) $(CELL_MODELS)
+	  dv/gate/hdfe_gate_tb.v dv/gate/hdfe_gate_macros.v $(GATE_DIR)/net/netlist.v $(CELL_MODELS)
 	ulimit -v $(GATE_MEMORY) && cd $(GATE_DIR)/net && $(GATE_TIME) -o run_time.txt vvp -n sim.vvp > sim.log
 	grep -E '^(PASS|FAIL)' $(GATE_DIR)/net/sim.log | head -n 20
 	$(call GATE_PASSED,$(GATE_DIR)/net/sim.log)
