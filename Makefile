@@ -200,8 +200,8 @@ gate-rtl:
 	  --name "known power-up run"
 
 # The netlist of the top with the adaptation engine replaced by its RTL,
-# which fits the memory limit that the whole netlist does not. It needs the
-# RTL trace of make gate-rtl.
+# which fits the memory limit with the vendor model of every other cell. It
+# needs the RTL trace of make gate-rtl.
 GATE_ENGINE := hdfe_adapt_engine$$hdfe_top.u_engine
 
 gate-engine-rtl:

@@ -1097,3 +1097,50 @@ unwritten macro word is seen only when it changes a known value.
      - fails on 24 beats from cycle 881
    * - second run, macro models starting unknown
      - passes
+
+The netlist of ``make gate-synth`` holds 1,457,434 standard cells and 61
+macros when every module instance is counted. Icarus cannot compile it
+with an instance of the vendor model for every cell within the 8 GiB
+limit, because it spends several kilobytes on each instance, its port
+nets and the gates of its model. ``dv/gate/inline_cells.py`` therefore
+writes a simulation copy in which every combinational cell becomes one
+continuous assignment per output. The flip-flops and the macros stay
+instances of their models. The script reads the gate primitives of each
+vendor model, computes the output for every input combination of 0, 1
+and X, and writes the expression with the fewest operators that gives the
+same output on all of them. The vendor models are sums of products, and
+Icarus builds one gate for each operator, so an XOR cell costs five gates
+as written and one as ``^``. ``make gate`` then simulates every inlined
+cell type next to its vendor model on all input combinations and fails on
+any difference, and the script fails on a cell that is neither built from
+gate primitives, a flip-flop or latch of the library nor a memory macro.
+
+.. list-table:: Peak memory of Icarus on the CFR stage synthesized by the same script (99,277 cells)
+   :header-rows: 1
+
+   * - netlist
+     - compile
+     - vvp without stimulus
+   * - vendor model instances
+     - 881 MiB
+     - 373 MiB
+   * - sums of products inline
+     - 545 MiB
+     - 196 MiB
+   * - fewest operators inline
+     - 401 MiB
+     - 147 MiB
+
+.. list-table:: Netlist runs of the gate-level testbench
+   :header-rows: 1
+
+   * - run
+     - result
+   * - cell check of ``make gate``
+     - passes, the 9 combinational cell types of the netlist equal their
+       vendor models on all 81 input combinations
+   * - ``make gate``, inlined copy of the whole netlist
+     - passes, compiled in 138 s at 6.2 GiB and ran in 772 s at 2.1 GiB,
+       every control output known from the last reset cycle on, trace
+       equal to the first RTL run on 4,010 cycles, 47,200 digits known
+       that the RTL leaves unknown

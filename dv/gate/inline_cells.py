@@ -1,11 +1,10 @@
 """Write a simulation copy of a netlist with the combinational cells as assignments.
 
 Every instance of a cell whose vendor model is built from gate primitives
-becomes one continuous assignment per output, with the model's gates
-substituted into one expression. Cells with a UDP in their model
+becomes one continuous assignment per output. Cells built on a UDP
 (flip-flops and latches), the macros and the netlist's own modules stay
-instances. Icarus needs about half the memory for an assignment as for a
-cell instance with its scope, port nets and gates.
+instances. Icarus spends several kilobytes on each cell instance with its
+scope, port nets and gates, which the whole top does not fit in.
 """
 
 import argparse
@@ -62,12 +61,12 @@ def read_models(paths):
                 udp = True
                 continue
             match = STATEMENT.match(statement)
+            gate = match.group(1) if match else None
             terminals = [t.strip() for t in match.group(2).split(",")] if match else []
-            single = match and match.group(1) in ("buf", "not")
-            if not match or match.group(1) not in GATES or len(terminals) < 2 or single and len(terminals) > 2:
+            if gate not in GATES or len(terminals) < 2 or gate in ("buf", "not") and len(terminals) > 2:
                 known = False
                 break
-            nets[terminals[0]] = (match.group(1), terminals[1:])
+            nets[terminals[0]] = (gate, terminals[1:])
         if udp:
             sequential.add(name)
         elif known and outputs and all(o in nets for o in outputs):

@@ -118,24 +118,33 @@ excess registers of the CFR generators given known values and fails on
 any unknown DAC sample while `tvalid` is high. Those registers are the
 only cause of unknown DAC data in the first run (see `doc/verification.rst`).
 
-Because the whole netlist does not fit the memory limit in Icarus, `make
-gate-engine-rtl` runs the same test on the netlist with the adaptation
-engine put back as RTL (`dv/gate/rtl_island.py`) and compares its trace
-with the RTL trace of `make gate`. The engine stays idle in this test, so
-it covers the transmit path, the bus ports, the register file and the
-observation units at gate level, 569,257 of the 1,452,962 cells, and the
-engine's outputs only as RTL. These targets need Yosys with the slang
-plugin, Icarus Verilog, GNU time and the ASAP7 platform of the OpenROAD
-flow. Their last results are listed below.
+Icarus ran out of its 8 GiB compiling the netlist with a vendor model
+instance for every cell (on the release before, not run again on this
+one), so `make gate` simulates a copy written by
+`dv/gate/inline_cells.py`. In the copy every combinational cell is a
+continuous assignment, the expression with the fewest operators that has
+the same output as the cell's vendor model for every input of 0, 1 and
+X. The flip-flops and macros stay instances of their models. Before the
+compile, the target simulates each inlined cell type against its vendor
+model on every such input. It fails on any difference, and on any cell
+whose model is built neither from gate primitives nor on a flip-flop or
+latch primitive and that is not a memory macro.
+`make gate-engine-rtl` runs the same test on the original netlist with
+the adaptation engine put back as RTL (`dv/gate/rtl_island.py`), which
+covers the other 569,288 cells with the vendor models themselves. These
+targets need Yosys with the slang plugin, Icarus Verilog, GNU time and
+the ASAP7 platform of the OpenROAD flow. Their last results are listed
+below.
 
 | target | result |
 | --- | --- |
-| `make gate-synth` | finished in 2,338 s at 3.3 GiB peak, with layouts running on the same 8 cores |
-| netlist | 1,453,322 standard cells counting every module instance (113,058 flip-flops) and 61 macros, no unknown cell, internal cell or behavioural block |
-| `make gate`, RTL | passes, 4,026 cycles with 3,000 DAC beats in 38 s |
-| `make gate-rtl`, second run | passes in 49 s with every valid DAC sample known, and its trace matches the first run's, where it knows 47,200 digits that the first run leaves unknown |
-| `make gate`, netlist | fails, Icarus ran out of its 8 GiB after 368 s and 471 s of compiling the netlist in two runs on the release before; not run again on this release |
-| `make gate-engine-rtl` (release before, not run again) | compiled in 148 s at 5.9 GiB and ran in 2,462 s at 2.1 GiB. Every control output is known from the last reset cycle on, and the trace matches the RTL, with 47,200 DAC digits known in the netlist where the RTL leaves them unknown. This run ended in the exact `cmp` that the target used before, and `dv/gate/trace_compare.py` passes on its two traces |
+| `make gate-synth` | finished in 735 s at 3.3 GiB peak, with other synthesis runs on the same 8 cores |
+| netlist | 1,457,434 standard cells counting every module instance (113,750 flip-flops) and 61 macros, no unknown cell, internal cell or behavioural block |
+| `make gate`, RTL | passes, 4,026 cycles with 3,000 DAC beats in 10 s |
+| `make gate-rtl`, second run | passes in 15 s with every valid DAC sample known, and its trace matches the first run's, where it knows 47,200 digits that the first run leaves unknown |
+| `make gate`, cell check | passes, the 9 combinational cell types of the netlist (AND2, AO22, INV, NOR2, OR2, TIEHI, TIELO, XNOR2 and XOR2) equal their vendor models on all 81 input combinations |
+| `make gate`, netlist | passes. The inlined copy compiled in 138 s at 6.2 GiB and ran in 772 s at 2.1 GiB. Every control output is known from the last reset cycle on, and the trace matches the RTL on all 4,010 traced cycles, with 47,200 DAC digits known in the netlist where the RTL leaves them unknown |
+| `make gate-engine-rtl` | passes. It compiled in 72 s at 5.9 GiB and ran in 989 s at 2.1 GiB, and its trace matches the RTL on all 4,010 traced cycles, with the same 47,200 DAC digits known |
 
 ## Features that work
 
@@ -343,7 +352,7 @@ synthesis and the worst WC slack after the last step that finished.
 | issue | reason |
 | --- | --- |
 | Layout is incomplete. 15 of the 20 layouts of `make pnr` are routed with no unrouted net, no router DRC violation and positive setup and hold slack at both corners, and the others did not finish (tables above), so the polar clip, the LUT builder, the matrix memory, the register file and the capture buffer have no routed layout. `make pnr` as a whole has not been run, and it fails while a layout in `PNR_LAYOUTS` does not finish. This was the third attempt at most of them, so they are listed as misses. | A detailed route here needs about 1.2 GB plus 0.25 GB for every 1,000 cells, so at most three or four of the larger layouts fit in the machine's 23 GB beside a regression, and a route of 10,000 to 24,000 cells took 75 to 210 minutes with other jobs on the same 8 cores. The kernel killed the polar clip's route once for memory, and the register file's and the polar clip's routes were stopped to keep memory for the others and for the final `.ci/run`. The engine registers' read path (-210.7 ps after the clock tree before) now has its cycle split between the two register blocks in the SDC, as it runs at the top level, and the engine registers route with 32.7 ps. The register file keeps -0.3 ps after global route. The capture buffer's clock tree step fails on hold, not setup. Its minimum input delay of 5% of the period (136 ps) does not cover the clock tree latency at the six macros' clock pins and the input registers, and the resizer stops at its buffer limit. The SDC does not yet model that latency (for example with a source latency or a larger minimum input delay for the capture ports). |
-| The gate-level test has not run on the whole netlist of the top. `make gate` stops when Icarus runs out of memory compiling it, and `make gate-engine-rtl` runs the netlist with the adaptation engine as RTL. | `make gate-synth` finishes in 18 minutes with 1,452,962 cells. Icarus needs about 1.5 GB to read that netlist and about 6.4 KB for each cell instance it elaborates (0.75 GB for the correlator's 116,561 cells), about 11 GB in all, and its compile stopped at the 8 GiB limit. Mapping with ABC gives no smaller netlist to fall back on, because the flow's area script ran out of memory at 8.8 GB on the accumulator's basis and a plain liberty mapping of that module took 3.5 GB and doubled its cells against the generic gates. The RTL run of the testbench passes from X, and with the engine as RTL the other 569,257 cells pass it as well. The engine stays idle in the test, so its 883,705 cells have not been simulated. From cycle 1,073 the RTL leaves the DAC data unknown, because an idle CFR generator multiplies its unreset excess register by a zero tap, which Verilog makes unknown although the product is zero in hardware. The netlist computes known values there, and the second RTL run of `make gate-rtl` gives those registers known values and finds every valid DAC sample known. `make gate-units` passes on the netlists of seven units. Compact functional models of the combinational cells, one assignment per output and checked against the vendor models on every input of 0, 1 and X, were tried and saved only about 3% of Icarus's memory on the solver's and the basis unit's netlists (843 against 835 MB, and 3.59 against 3.48 GB), because the cost lies in each cell instance and net. Writing the checked expressions inline into a copy of the netlist took the basis unit's module to 1.80 GB, which would roughly halve the whole compile, but that was not built. |
+| The gate-level test of the top is a single test at the smallest parameter set, the adaptation engine stays idle in it, and the whole netlist is simulated only as a copy with its combinational cells written as assignments. | Icarus needed about 11 GB to compile the netlist of the release before with a vendor model instance for every cell and stopped at the 8 GiB limit, because the cost lies in each cell instance and net. Compact cell models with one assignment per output saved only about 3%. `make gate` therefore compiles a copy in which every combinational cell is the shortest expression that matches its vendor model on every input of 0, 1 and X, which takes 6.2 GiB for the 1,457,434 cells, and the same target checks each of those expressions against the vendor model. Mapping with ABC gives no smaller netlist to fall back on, because the flow's area script ran out of memory at 8.8 GB on the accumulator's basis and a plain liberty mapping of that module took 3.5 GB and doubled its cells against the generic gates. The engine's 888,146 cells are simulated out of reset and idle, not while the engine learns. `make gate-engine-rtl` covers the other 569,288 cells with the vendor models themselves. From cycle 1,073 the RTL leaves the DAC data unknown, because an idle CFR generator multiplies its unreset excess register by a zero tap, which Verilog makes unknown although the product is zero in hardware. The netlist computes known values there, and the second RTL run of `make gate-rtl` gives those registers known values and finds every valid DAC sample known. `make gate-units` passes on the netlists of seven units. |
 | Synthesis of the alignment unit takes about 60 minutes on a loaded machine, at `make synth`'s limit for it, and the accumulator and actuator 28 to 54 minutes. | Flattened, ABC does not finish them. Kept hierarchical, the actuator is mapped with ABC's area script, which makes its lanes about 1.4 times larger. |
 | Before placement 888 pins of the accumulator (13 in each of its 68 lanes) exceed the 320 ps slew limit at 878.7 ps. | They are driven by the per-lane control registers, and the netlist is not buffered before placement. Setup slack is 1,237.0 ps with no endpoint within 10% of the period. |
 | `hdfe_align.v` has about 620 lines of logic, just past the split point. | The equivalence proof of M33 names its peak registers, and the file was left whole. |
