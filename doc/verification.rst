@@ -1140,7 +1140,7 @@ gate primitives, a flip-flop or latch of the library nor a memory macro.
      - passes, the 9 combinational cell types of the netlist equal their
        vendor models on all 81 input combinations
    * - ``make gate``, inlined copy of the whole netlist
-     - passes, compiled in 138 s at 6.2 GiB and ran in 772 s at 2.1 GiB,
+     - passes, compiled in 144 s at 6.2 GiB and ran in 711 s at 2.1 GiB,
        every control output known from the last reset cycle on, trace
        equal to the first RTL run on 4,010 cycles, 47,200 digits known
        that the RTL leaves unknown

@@ -140,10 +140,10 @@ below.
 | --- | --- |
 | `make gate-synth` | finished in 735 s at 3.3 GiB peak, with other synthesis runs on the same 8 cores |
 | netlist | 1,457,434 standard cells counting every module instance (113,750 flip-flops) and 61 macros, no unknown cell, internal cell or behavioural block |
-| `make gate`, RTL | passes, 4,026 cycles with 3,000 DAC beats in 10 s |
-| `make gate-rtl`, second run | passes in 15 s with every valid DAC sample known, and its trace matches the first run's, where it knows 47,200 digits that the first run leaves unknown |
+| `make gate`, RTL | passes, 4,026 cycles with 3,000 DAC beats in 8 s |
+| `make gate-rtl`, second run | passes in 8 s with every valid DAC sample known, and its trace matches the first run's, where it knows 47,200 digits that the first run leaves unknown |
 | `make gate`, cell check | passes, the 9 combinational cell types of the netlist (AND2, AO22, INV, NOR2, OR2, TIEHI, TIELO, XNOR2 and XOR2) equal their vendor models on all 81 input combinations |
-| `make gate`, netlist | passes. The inlined copy compiled in 138 s at 6.2 GiB and ran in 772 s at 2.1 GiB. Every control output is known from the last reset cycle on, and the trace matches the RTL on all 4,010 traced cycles, with 47,200 DAC digits known in the netlist where the RTL leaves them unknown |
+| `make gate`, netlist | passes. The inlined copy compiled in 144 s at 6.2 GiB and ran in 711 s at 2.1 GiB. Every control output is known from the last reset cycle on, and the trace matches the RTL on all 4,010 traced cycles, with 47,200 DAC digits known in the netlist where the RTL leaves them unknown |
 | `make gate-engine-rtl` | passes. It compiled in 72 s at 5.9 GiB and ran in 989 s at 2.1 GiB, and its trace matches the RTL on all 4,010 traced cycles, with the same 47,200 DAC digits known |
 
 ## Features that work
