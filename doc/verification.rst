@@ -322,7 +322,8 @@ Top-level tests
        claim and counts ``ADAPT_STALE`` while the other antenna's run lands
        its update. The third flip waits through an engine reset, which
        clears the iteration state and keeps the claim and the flip, and
-       lands on the first sample after the resume. The testbench takes each
+       lands on the first sample after the resume, leaving the antenna in
+       state 0. The testbench takes each
        hold, release and reset on the first capture or step end that fits
        it, and the checks read the antenna of every capture from the log.
        Every solve of the first step after the hold is refused (``ADAPT_PIVOT``

@@ -389,7 +389,7 @@ def check_wait(result, hold, end, state, updates):
 def check_landing(result, hold, resume, state=STATE_LANDED):
     """The flip built in step hold lands on the first sample accepted after the resume in step resume.
 
-    state is the iteration state expected after the landing, or None where none is specified.
+    state is the iteration state expected after the landing.
     """
     problems = []
     pending = event_of(result, "loop_pending", hold)
@@ -413,7 +413,7 @@ def check_landing(result, hold, resume, state=STATE_LANDED):
         problems.append(f"step {resume}: ADAPT_STAT 0x{after['ADAPT_STAT']:08x}, ADAPT_STALE {before['ADAPT_STALE']} "
                         f"-> {after['ADAPT_STALE']}, ADAPT_ITER {before['ADAPT_ITER']} -> {after['ADAPT_ITER']}, "
                         f"the claim ended by the landing and no count expected")
-    if state is not None and state_of(after) != state:
+    if state_of(after) != state:
         problems.append(f"step {resume}: ADAPT_STAT 0x{after['ADAPT_STAT']:08x}, state {state} without the claim "
                         f"expected")
     if after["IRQ_STATUS"] & FLIP_REFUSED and not before["IRQ_STATUS"] & FLIP_REFUSED:
@@ -672,7 +672,8 @@ def test_idle_path_reset(hdfe_build, sim):
 
 def test_idle_engine_reset(hdfe_build, sim):
     """An engine reset while antenna 0's flip waits keeps the claim and the flip, which lands on the first
-    sample after the resume. The flip comes from the antenna's build after the path reset."""
+    sample after the resume and leaves the antenna in state 0. The flip comes from the antenna's build after
+    the path reset."""
     result = loop_run(hdfe_build, "sink")
     assert result.passed, result.summary()
     hold = step_of(result, THIRD_HOLD)
@@ -704,13 +705,12 @@ def test_idle_engine_reset(hdfe_build, sim):
             problems.append(f"antenna {ant}: ADAPT_STAT 0x{other['ADAPT_STAT']:08x} after the engine reset, "
                             f"state 0 without halt, counts or claim expected")
 
-    # the others go on from state 0, the flip waits in state 0 with the claim, then lands
+    # the others go on from state 0, the flip waits in state 0 with the claim, then lands in state 0
     if step != hold:
         problems.append(f"the engine reset came in step {step}, at the end of step {hold} expected")
     problems += check_wait(result, hold, resume, STATE_IDLE, 0)
     if resume == step:
         problems.append(f"step {step}: the resume came in the step of the engine reset, one capture between "
                         f"expected")
-    # the iteration state after a landing whose iteration the engine reset cleared is not specified
-    problems += check_landing(result, hold, resume, state=None)
+    problems += check_landing(result, hold, resume, state=STATE_IDLE)
     assert not problems, "\n".join(problems)
