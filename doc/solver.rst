@@ -194,7 +194,7 @@ factorization. With the load,
 eps ||x||^2 <= r_i bounds the minimizing x, and an error E in A with
 abs(E[j][l]) <= 2^-24 moves r_i by at most 2^-24 (1 + ||x||_1)^2. For a
 copy this is 4 x 2^-24 = 0.64 eps, and the FP32 model of the check gives
-at most 2.6 eps there.
+at most 2.83 eps there.
 
 The solver factors G itself, with every diagonal entry loaded as
 G[i][i] + eps G[i][i], the product and the sum each rounded once. The
@@ -217,14 +217,20 @@ own load (step 5) and not the check load.
 
 The reset value of ``ADAPT_PIVOT`` is 3e-6 (eps = 3.75e-7). The table
 gives the extremes of p_i / eps over every pivot of the captures named,
-from an FP32 model of the check on matrices of the floating-point
-closed-loop model (``dv/model/hdfe_model_adapt.py`` with the bit-exact
-alignment and accumulator models). The modulated captures are 48 per
-build: seeds 1 to 3, rms levels 0.05, 0.1, 0.2 and 0.3 of full scale
-(at 0.3 the polar clip acts), both PA models, from the first and the
-fifth iteration. The tone captures are six per build, three levels
-through both PA models. The copies replace one function of each modulated capture by a
-scaled, rotated copy of another, for five pairs.
+from the FP32 model of the check (``solver_outcome`` in
+``dv/model/hdfe_model_loop.py``) at the reset values of the engine
+registers. The matrices come from the floating-point closed-loop model
+(``dv/model/hdfe_model_adapt.py``), whose captures are aligned and
+accumulated by the bit-exact alignment and accumulator models into the
+complex block words with the envelope shifts of ``doc/accumulator.rst``.
+The modulated captures are 48 per build: seeds 1 to 3, rms levels 0.05,
+0.1, 0.2 and 0.3 of full scale (at 0.3 the polar clip acts), both PA
+models, from the first and the fifth iteration. The tone captures are
+eight per build, the same four levels through both PA models, from the
+first iteration. The copies replace function t of each modulated capture
+by 0.37 exp(1.1j) times function s, for the five pairs (t, s) = (1, 0),
+(5, 1), (17, 16), (K - 1, 9) and (K - 2, K - 1), which gives 240 copies
+per build.
 
 .. list-table::
    :header-rows: 1
@@ -234,34 +240,44 @@ scaled, rotated copy of another, for five pairs.
      - K = 24
      - refused below
    * - modulated, smallest p_i / eps
-     - 21.8
-     - 36.9
+     - 21.86
+     - 35.12
      - 8
    * - tone, largest of the smallest p_i / eps
      - below 0
-     - 1.08
+     - 0.98
      - 8
    * - copy of one function, largest of the smallest p_i / eps
-     - 2.60
-     - 2.54
+     - 2.83
+     - 2.83
      - 8
 
-This leaves a margin of 2.7 (K = 40) and 4.6 (K = 24) to the healthy
-captures and of 3.1 to a copied function. The table was measured with
-FP32 matrix entries and envelope powers without shifts. With the
-complex block words and the shifts of ``doc/accumulator.rst``, the model
-outcome of ``dv/tests/test_unit_solver.py`` on the same 48 modulated
-captures gives a smallest p_i / eps of 21.86 (K = 40) and 35.12
-(K = 24), margins of 2.7 and 4.4. The tone and copy rows were not
-measured again. The solve ends at the first
-pivot that fails. For a tone this is usually pivot 1, the first power
-function of LUT 0, which the PA noise (60 dB under the output) gives a
-small part of its own, up to p_1 = 6.7 eps at an rms level of 0.1. The
-higher powers of the same LUT fall to about eps, so the tone would be
-refused there if pivot 1 passed. The random test matrices of
-``dv/tests/test_unit_solver.py`` have smallest unloaded scaled pivots
-between 2e-4 and 1.3e-3 for K = 40 and between 2.9e-3 and 8.3e-3 for
-K = 24, far above the threshold.
+This leaves a margin of 2.7 (K = 40) and 4.4 (K = 24) to the healthy
+captures and of 2.8 to a copied function. Every modulated capture is
+accepted, and every tone and copy is refused. The largest copy figure
+comes from the pair (1, 0), the first two functions of LUT 0, in both
+builds. The other four pairs stay at or below 2.59 (K = 40) and 2.50
+(K = 24).
+
+The solve ends at the first pivot that fails. For the tone row the
+model's check factorization was carried on past that pivot with no
+threshold, so the row gives the smallest pivot that a tone reaches. The
+smallest pivots fall in the later LUTs, and for K = 40 every tone reaches
+a negative pivot there. At rms levels of 0.1 to 0.3 the solver itself
+stops at pivot 1, the first power function of LUT 0, which the PA noise
+(60 dB under the output) gives a small part of its own. There p_1
+reaches 7.43 eps at 0.1, a factor of only 1.08 below the threshold. At
+0.05, p_1 is about 21 eps and the solver stops at pivot 2, with p_2 up
+to 5.97 eps. Pivots 3 to 6, the higher powers of LUT 0, fall to between
+1.2 and 3.3 eps, so a tone would still be refused there if its first
+pivots passed.
+
+``test_solver_check_margins`` of ``dv/tests/test_unit_solver.py`` checks
+the modulated and copy figures, and the tone figure at the pivot where
+the solver stops, on the 24 modulated and two tone captures that the
+test file stores per build. The random test matrices of the same file
+have smallest unloaded scaled pivots between 2e-4 and 1.3e-3 for K = 40
+and between 2.9e-3 and 8.3e-3 for K = 24, far above the threshold.
 
 Refusal reasons
 ---------------

@@ -143,8 +143,13 @@ the unit against a calculation written from its document.
        model accepted bit for bit at the reset values, the tone, copied
        function, empty capture and too few terms still refused at those
        values, and the stored captures equal to what the loop model gives.
-       A NaN ``ADAPT_MIN_E`` refuses nothing, because both FP32
-       comparisons with it are false
+       A model-only test holds the FP32 model of the check on the stored
+       captures to the condition-check figures of ``doc/solver.rst``. Every
+       modulated capture is accepted with a smallest p_i / eps at or above
+       the table's, and every tone, and five copied-function pairs of every
+       modulated capture, are refused at or below their figures. A NaN
+       ``ADAPT_MIN_E`` refuses nothing, because both FP32 comparisons with
+       it are false
    * - LUT builder
      - ``dv/tests/test_unit_builder.py``: random coefficient sets bit for
        bit against a NumPy FP32 evaluation, identity, saturation and

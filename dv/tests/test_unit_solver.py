@@ -584,6 +584,46 @@ def test_solver_cases_current():
             f"run python3 dv/model/hdfe_model_loop.py --build {build} --solver-cases"
 
 
+# condition-check figures of doc/solver.rst, p_i / eps to two places at reset values
+
+LEAST_MODULATED = {"large": 21.86, "small": 35.12}
+MOST_COPY = 2.83
+MOST_TONE_STOP = 7.43
+COPY_FACTOR = 0.37 * np.exp(1.1j)
+
+
+def copy_pairs(num_coef):
+    """(target, source) of the copied functions."""
+    return ((1, 0), (5, 1), (17, 16), (num_coef - 1, 9), (num_coef - 2, num_coef - 1))
+
+
+def test_solver_check_margins(hdfe_build):
+    """The FP32 model of the check keeps the table's margins on the stored captures: modulated ones
+    accepted, tones and copies refused at or below their figures."""
+    num_coef = hdfe_sim.BUILDS[hdfe_build]["NUM_COEF"]
+    eps = fp32_of(RESET["pivot"]) / 8
+    problems = []
+    for item, tone in model_loop.read_solver_cases(hdfe_build):
+        bits = case_image(item.entries)
+        model = model_outcome(bits, num_coef, **reset_values())
+        least = round(model.scaled / eps, 2)
+        if tone:
+            if model.reason != REFUSE_SINGULAR or least > MOST_TONE_STOP:
+                problems.append(f"tone {item.label}: reason {model.reason} at pivot {model.pivot}, p_i / eps {least}, "
+                                f"refused at or below {MOST_TONE_STOP} expected")
+            continue
+        if model.reason != 0 or least < LEAST_MODULATED[hdfe_build]:
+            problems.append(f"{item.label}: reason {model.reason}, smallest p_i / eps {least}, accepted at or above "
+                            f"{LEAST_MODULATED[hdfe_build]} expected")
+        for target, source in copy_pairs(num_coef):
+            copy = model_outcome(copied(bits, num_coef, target, source, COPY_FACTOR), num_coef, **reset_values())
+            least = round(copy.scaled / eps, 2)
+            if copy.reason != REFUSE_SINGULAR or least > MOST_COPY:
+                problems.append(f"{item.label} copy {target} of {source}: reason {copy.reason} at pivot "
+                                f"{copy.pivot}, p_i / eps {least}, refused at or below {MOST_COPY} expected")
+    assert not problems, "\n".join(problems)
+
+
 # non-finite, subnormal and tiny entries
 
 SMALLEST_PIVOT = 2.0**-125
