@@ -143,8 +143,13 @@ the unit against a calculation written from its document.
        model accepted bit for bit at the reset values, the tone, copied
        function, empty capture and too few terms still refused at those
        values, and the stored captures equal to what the loop model gives.
-       A NaN ``ADAPT_MIN_E`` refuses nothing, because both FP32
-       comparisons with it are false
+       A model-only test holds the FP32 model of the check on the stored
+       captures to the condition-check figures of ``doc/solver.rst``. Every
+       modulated capture is accepted with a smallest p_i / eps at or above
+       the table's, and every tone, and five copied-function pairs of every
+       modulated capture, are refused at or below their figures. A NaN
+       ``ADAPT_MIN_E`` refuses nothing, because both FP32 comparisons with
+       it are false
    * - LUT builder
      - ``dv/tests/test_unit_builder.py``: random coefficient sets bit for
        bit against a NumPy FP32 evaluation, identity, saturation and
@@ -322,7 +327,8 @@ Top-level tests
        claim and counts ``ADAPT_STALE`` while the other antenna's run lands
        its update. The third flip waits through an engine reset, which
        clears the iteration state and keeps the claim and the flip, and
-       lands on the first sample after the resume. The testbench takes each
+       lands on the first sample after the resume, leaving the antenna in
+       state 0. The testbench takes each
        hold, release and reset on the first capture or step end that fits
        it, and the checks read the antenna of every capture from the log.
        Every solve of the first step after the hold is refused (``ADAPT_PIVOT``
