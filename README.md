@@ -237,8 +237,7 @@ passed on this release in the final `.ci/run`.
 | The capture buffer's layout passes the clock tree step and global route but has not been routed in detail, and it has 40 max-slew violations after global route (worst 508 ps against 320 ps), which `syn/pnr_report.py` does not check. | Its macros' clocks arrive 100 to 150 ps after its registers' at the BC corner, and 1,764 hold buffers pay for it. Its detailed route passed 11.9 GB and was stopped to keep memory for the final `.ci/run` and the other layouts. |
 | The solver rounds every Gram and cross entry to FP32 as it reads it, so an on-chip solve without loading (`ADAPT_DELTA` 0) does not gain from the block words. | On 16 requantized copies of the first closed-loop capture the unloaded FP32 solve loses 0.16 to 28.0 dB (large) and 0.03 to 1.96 dB (small) against float64. With `ADAPT_DELTA` at 1e-6 or 1e-5 it stays within 0.02 dB of the loaded float64 fit. The block words serve the software solve of the matrix-only mode. |
 | The solver bench no longer feeds infinite or NaN Gram and cross entries. | The block words cannot hold them. Words whose rounding to FP32 overflows take their place and refuse with reason 4, and the energy entry, still FP32, keeps its NaN and infinity cases. |
-| `doc/solver.rst`'s condition-check table was measured with FP32 entries and powers without shifts. | Its modulated row was measured again with the block words (smallest p_i / eps 21.86 and 35.12, margins 2.7 and 4.4), the tone and copy rows were not. |
-| The leading-zero count of `hdfe_ne_fp32` appears again in `hdfe_ne_mat_word`. | The two converters were kept apart to keep the change small. A shared include like `hdfe_merge.vh` would serve both. |
+| The condition check refuses a constant-envelope tone only by a factor of 1.08 at its first failing pivot, and a copied function by a margin of 2.8. | In the FP32 model of the check on the block-word matrices, a tone's pivot 1 reaches 7.43 eps against `ADAPT_PIVOT` 3e-6 (8 eps) at an rms level of 0.1 with the second PA model, and its later pivots fall to 1.2 to 3.3 eps, so the tone is still refused there if pivot 1 passes. A scaled, rotated copy of another function reaches 2.83 eps. Healthy captures keep margins of 2.7 (K = 40) and 4.4 (K = 24) (`doc/solver.rst`, `test_unit_solver.py::test_solver_check_margins`). |
 | The order in which `make test` hands out tests comes from a fixed table of durations in `dv/tests/conftest.py`, measured once. | As tests change, the order gets worse but never wrong. |
 | Only 16 mutant rows were drawn for the engine and protection units. | Their 8,700 lines would warrant about 32 at the density of the first table. The draw was held at 16 to keep the mutant run inside the CI time. |
 
