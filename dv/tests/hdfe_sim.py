@@ -58,6 +58,10 @@ VERILATOR_FLAGS = [
 # gcc takes many minutes to optimize on one core while the others idle, so a
 # file holding only initial blocks is compiled at -O0 with the -O0 precompiled
 # header. The rules are private, so the headers keep their own flags.
+# Verilator concatenates the smaller files into vm_classes groups, and a rule
+# for a file inside a group has no effect, so in practice only the coroutine's
+# file is compiled at -O0. -O2 is not used, because the small build took 767
+# CPU seconds to compile instead of 179 and a closed-loop run of it was slower.
 OPT_RULES = """\
 OPT_FAST = -O1
 OPT_SLOW = -O0

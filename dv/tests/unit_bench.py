@@ -18,7 +18,10 @@ INCLUDE = ROOT / "rtl" / "include"
 VERILATOR = ["verilator", "--binary", "--timing", "--assert",
              "--x-initial", "unique", "--x-assign", "unique", "-j", "2"]
 QUIET = ["-Wno-fatal", "-Wno-lint", "-Wno-style"]
-FAST = ["-CFLAGS", "-O1"]
+# Model code at -O1 and run-once code at -O0, as in the top build. The levels
+# go to make, because a level given with -CFLAGS follows the make levels on
+# the compile line and so applies to every file.
+FAST = ["-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
 TAIL = 4000
 COVER_CHECK = "rtl/check/hdfe_cover_check.sv"
 
@@ -67,6 +70,10 @@ def build(obj, top, sources, options=(), what=None):
     # the cover points bind into the units, so every bench that has checkers takes them too
     if any(Path(source).parts[:2] == ("rtl", "check") for source in sources) and (ROOT / COVER_CHECK).exists():
         sources.append(COVER_CHECK)
+    # a bench that names no levels takes FAST, because Verilator's -Os compiles slower than -O1
+    options = list(options)
+    if not any(option in ("-CFLAGS", "-MAKEFLAGS") for option in options):
+        options += FAST
     obj = Path(obj)
     binary = obj / top
     command = VERILATOR + [f"-I{hdfe_sim.source_name(INCLUDE)}", "--top-module", top, "--Mdir", str(obj.resolve()),
