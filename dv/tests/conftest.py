@@ -6,6 +6,12 @@ from pathlib import Path
 
 import pytest
 
+# One BLAS thread a process, because the workers already load every core. A
+# pool of one thread per core took four times the CPU time in the lstsq
+# reference solves. With one thread the results no longer depend on the number
+# of cores either.
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
