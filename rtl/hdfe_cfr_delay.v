@@ -24,17 +24,15 @@ module hdfe_cfr_delay #(
   localparam [ADDR_W-1:0] READ_BACK = READ_BACK_WORDS[ADDR_W-1:0];
   localparam [7:0] FILL_LAST = FILL_LAST_INT[7:0];
 
-  reg     [    CW-1:0] hold_reg;
+  reg  [       CW-1:0] hold_reg;
   reg                  phase_reg;
-  reg     [ADDR_W-1:0] write_addr_reg;
-  reg     [    CW-1:0] data_reg;
-  reg     [   SBW-1:0] sb_reg         [0:DELAY-1];
-  reg     [       7:0] fill_reg;
+  reg  [   ADDR_W-1:0] write_addr_reg;
+  reg  [       CW-1:0] data_reg;
+  reg  [DELAY*SBW-1:0] sb_reg;
+  reg  [          7:0] fill_reg;
 
-  wire    [ADDR_W-1:0] read_addr;
-  wire    [  2*CW-1:0] read_data;
-
-  integer              k;
+  wire [   ADDR_W-1:0] read_addr;
+  wire [     2*CW-1:0] read_data;
 
   // two samples a word, the earlier one in the low half
   assign read_addr = write_addr_reg - READ_BACK + {{(ADDR_W - 1) {1'b0}}, phase_reg};
@@ -76,22 +74,14 @@ module hdfe_cfr_delay #(
       .wr_data({s_data, hold_reg})
   );
 
-  // sideband beside the RAM
+  // sideband beside the RAM, one vector so that simulators shift it whole
   always @(posedge clk) begin
-    if (!rst_n) begin
-      for (k = 0; k < DELAY; k = k + 1) begin
-        sb_reg[k] <= {SBW{1'b0}};
-      end
-    end else if (adv) begin
-      sb_reg[0] <= s_sb;
-      for (k = 1; k < DELAY; k = k + 1) begin
-        sb_reg[k] <= sb_reg[k-1];
-      end
-    end
+    if (!rst_n) sb_reg <= {(DELAY * SBW) {1'b0}};
+    else if (adv) sb_reg <= {sb_reg[(DELAY-1)*SBW-1:0], s_sb};
   end
 
   assign m_data = data_reg;
-  assign m_sb   = sb_reg[DELAY-1];
+  assign m_sb   = sb_reg[DELAY*SBW-1-:SBW];
   assign m_live = (fill_reg == FILL_LAST);
 
 endmodule
