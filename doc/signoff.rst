@@ -28,11 +28,14 @@ with 20% of the period as output delay and reaches ``hdfe_apb_regs`` at
 delay zero, with the reasons in the SDC. ``make synth`` exits with an
 error while any unit fails or does not finish.
 
-The figures in the table come from ``make synth`` runs of one to eight
-units at a time (``SYN_UNITS``). The column "RTL" says whether the run
-was made on this release's RTL of the unit or on an earlier release whose
-RTL of that unit is unchanged. The whole ``make synth`` has not been run
-in one go, so its wall time is not measured.
+The table comes from one whole ``make synth`` run of all 17 units, three
+at a time (``SYN_JOBS``), which took 33 min 41 s wall at 3.3 GB peak with
+two layouts on the same machine. It was run on the commit before the
+change of the CFR delay line's sideband register, and ``hdfe_cfr_stage``
+was synthesized again on the final RTL (below). Every unit meets 2,712
+ps. The glue modules (``hdfe_tx_path``, ``hdfe_adapt_engine`` with its
+register block and matrix memory, and ``hdfe_top``) are not synthesized
+on their own.
 
 .. list-table:: Synthesis by ``make synth``, slow corner, 2,712 ps
    :header-rows: 1
@@ -41,129 +44,84 @@ in one go, so its wall time is not measured.
      - cells
      - area (um2)
      - worst setup slack (ps)
-     - RTL
-     - make target
    * - hdfe_ne_accum (kept hierarchy, 68 lanes mapped once)
-     - 1,216,840
-     - 148,970.9
-     - 1,237.0
-     - two releases before; its front end and write-back converter
-       changed since (below)
-     - ``make synth``
+     - 1,219,163
+     - 149,380.6
+     - 1,186.0
    * - hdfe_dpd_actuator (kept hierarchy, ABC area script; 25 macros)
      - 501,858
      - 65,812.7
      - 363.3
-     - this release
-     - ``make synth``
    * - hdfe_align (kept hierarchy)
      - 293,817
      - 37,300.2
      - 808.7
-     - this release
-     - ``make synth``
-   * - hdfe_cfr_stage
+   * - hdfe_cfr_stage (3 macros)
      - 125,005
      - 19,466.9
      - 812.9
-     - unchanged since its run
-     - ``make synth``
    * - hdfe_solver (7 macros)
-     - 81,839
-     - 12,683.7
-     - 348.3
-     - release before; the matrix word conversion of
-       ``hdfe_solver_prep`` was added since
-     - ``make synth``
+     - 83,587
+     - 12,919.9
+     - 907.6
    * - hdfe_obs_capture (24 capture macros)
-     - 62,736
-     - 73,860.2
-     - 245.7
-     - this release
-     - ``make synth``
+     - 61,604
+     - 73,789.7
+     - 200.8
    * - hdfe_tx_output
      - 54,507
      - 7,036.7
      - 56.2
-     - unchanged since its run
-     - ``make synth``
    * - hdfe_dpd_basis
      - 46,215
      - 5,553.4
      - 193.0
-     - this release
-     - ``make synth``
    * - hdfe_lut_builder (3 macros)
      - 36,414
      - 5,880.4
      - 287.6
-     - this release
-     - ``make synth``
    * - hdfe_apb_regs
-     - 29,681
-     - 3,808.0
-     - 131.5
-     - this release, before its setup-phase registers were also loaded
-       in reset
-     - ``make synth``
+     - 29,992
+     - 3,869.8
+     - 237.7
    * - hdfe_polar_clip
      - 28,089
      - 3,466.2
      - 200.3
-     - unchanged since its run
-     - ``make synth``
    * - hdfe_hb_interp
      - 14,308
      - 1,896.9
      - 1,319.5
-     - unchanged since its run
-     - ``make synth``
-   * - hdfe_axi_window
-     - 12,376
-     - 1,682.5
-     - 351.1
-     - this release
-     - ``make synth``
    * - hdfe_adapt_ctrl
      - 12,535
      - 1,775.0
      - 203.0
-     - this release
-     - ``make synth``
+   * - hdfe_axi_window
+     - 12,376
+     - 1,682.5
+     - 351.1
    * - hdfe_obs_sched
-     - 7,265
-     - 852.9
-     - 62.3
-     - this release
-     - ``make synth``
+     - 5,949
+     - 719.4
+     - 62.5
    * - hdfe_commit_engine
      - 1,531
      - 236.6
      - 224.8
-     - this release, with the commit request path's split
-     - ``make synth``
    * - hdfe_tx_ingress
      - 778
      - 111.8
      - 412.5
-     - unchanged since its run
-     - ``make synth``
 
-Two modules of this release's accumulator were synthesized on their own
-with ``make synth`` (``SYN_UNITS``): ``hdfe_ne_front`` with the envelope
-shifts (22,993 cells, 3,621.5 um2, +920.7 ps, from 22,663 cells and
-+1,209 ps before) and the matrix word converter ``hdfe_ne_mat_word``
-(2,594 cells, 398.0 um2, +1,155.1 ps). The whole accumulator and the
-solver were not synthesized again, because their runs take 30 minutes and
-more and need more memory than was free beside the layouts.
-
-The register file's commit request comes from registers loaded in the APB
-setup phase, and the SDC splits the commit request path between the
-commit engine's flags (out by 25% of the period), the register file's
-gating (to 50%) and the commit engine's request inputs (from 50%), with
-the reason in the SDC. Every unit in the table meets 2,712 ps. The glue
-modules (``hdfe_tx_path``, ``hdfe_adapt_engine`` with its register block
-and matrix memory, and ``hdfe_top``) are not synthesized on their own.
+The register file loads its commit request, its fault and meter clears
+and the engine register select, address and write flag in the APB setup
+phase. The SDC splits the commit request path between the commit
+engine's flags (out by 25% of the period), the register file's gating
+(to 50%) and the commit engine's request inputs (from 50%), the engine
+register read between the register file's address flops (out by 20%),
+the engine registers' select (to 80%) and the register file's response
+select, and ``land_copy`` and the fault clear as given under Open points,
+each with its reason in the SDC.
 
 Layout
 ------
@@ -596,11 +554,11 @@ Open points
 Synthesis
 ~~~~~~~~~
 
-Synthesis of the alignment unit takes about 60 minutes on a loaded
-machine, at ``make synth``'s limit for it, and the accumulator and the
-actuator take 28 to 54 minutes. Flattened, ABC does not finish them. Kept
-hierarchical, the actuator is mapped with ABC's area script, which makes
-its lanes about 1.4 times larger.
+Synthesis of the alignment unit took 26 minutes and the accumulator 23
+minutes in the last whole ``make synth``, against limits of 60 minutes,
+and up to 60 minutes on a more loaded machine before. Flattened, ABC does
+not finish them. Kept hierarchical, the actuator is mapped with ABC's
+area script, which makes its lanes about 1.4 times larger.
 
 Before placement 888 pins of the accumulator (13 in each of its 68 lanes)
 exceed the 320 ps slew limit at 878.7 ps. They are driven by the per-lane
@@ -619,10 +577,12 @@ register file by 80% and reaches the output stage's fault flop there. The
 engine register read runs from the register file's address flop and gets
 60% of the period in ``hdfe_adapt_regs``. The reasons are in the SDC.
 
-The observation schedule grew by 781 cells (45 flip-flops) with the
-idle-tap counts, and its worst setup slack fell from 100.7 to 62.3 ps on a
-path the change did not touch. The four 11-bit counters should need fewer
-cells. The cause was not found.
+The observation schedule's label logic keeps only the bit of the head
+label word that a start of slot reads (symbol 0), because synthesis kept
+most of the unread bits of the whole word, each with a 40-to-1
+multiplexer. The schedule went from 7,265 to 5,949 cells and from 852.9
+to 719.4 um2 in ``make synth``, with its worst slack at 62.5 ps, on the
+same path from the capture sideband to the downlink flag as before.
 
 Layout
 ~~~~~~
