@@ -563,7 +563,7 @@ area script, which makes its lanes about 1.4 times larger.
 Before placement 888 pins of the accumulator (13 in each of its 68 lanes)
 exceed the 320 ps slew limit at 878.7 ps. They are driven by the per-lane
 control registers, and the netlist is not buffered before placement.
-Setup slack is 1,237.0 ps with no endpoint within 10% of the period.
+Setup slack is 1,186.0 ps with no endpoint within 10% of the period.
 
 The register file decodes the fault and meter clears and the engine
 register select, address and write flag in the APB setup phase, so they
