@@ -322,7 +322,9 @@ Every access must begin with a setup phase and hold ``paddr``,
 end, as APB4 requires. The register file decodes a ``COMMIT_CTRL`` write,
 a write to ``OVP_STATUS`` or ``METER_STATUS`` and the selection of an
 engine register from the values of its setup phase, and the access acts in
-the first cycle of the access phase like any other.
+the first cycle of the access phase like any other. A setup phase that no
+access phase follows, as when the requester is reset with the block and
+drops ``psel``, acts on nothing.
 
 Global registers
 ~~~~~~~~~~~~~~~~

@@ -140,12 +140,13 @@ BC corners. ``PNR_LAYOUTS`` lists 20 layouts that cover every unit, whole
 where it is under about 40,000 cells and otherwise as its repeated
 sub-unit or with fewer lanes or macros. ``make pnr`` as a whole has not
 been run. The rows below come from ``make pnr`` runs of one to six
-layouts at a time on copies of the sources whose RTL and constraints of
-that unit equal this release's, some continued from their last finished
-step after a stop, and ``syn/pnr_report.py`` prints each row. The AXI
-window, the LUT lane and the magnitude sub-unit were routed on the
-release before, whose RTL of those units is unchanged. Slack is given in
-ps, and cells are counted after layout without fill and tap cells.
+layouts at a time, some continued from their last finished step after a
+stop, and ``syn/pnr_report.py`` prints each row. Each was run on sources
+whose RTL and constraints of that unit equal this release's, except
+where the state column names a later change. The AXI window, the LUT
+lane and the magnitude sub-unit were routed two releases before, the
+matrix memory on this release. Slack is given in ps, and cells are
+counted after layout without fill and tap cells.
 
 .. list-table:: Routed layouts, ``make pnr``
    :header-rows: 1
@@ -182,7 +183,7 @@ ps, and cells are counted after layout without fill and tap cells.
      - 23.8
      - 374.9
      - 51.9
-     - routed, 0 DRC
+     - routed, 0 DRC, before the SDC split of ``land_copy``
    * - hdfe_adapt_ctrl_mem (of hdfe_adapt_engine)
      - whole
      - 1,378
@@ -204,7 +205,7 @@ ps, and cells are counted after layout without fill and tap cells.
      - 58.5
      - 307.6
      - 44.1
-     - routed, 0 DRC
+     - routed, 0 DRC, before the label logic kept only the head word's first bit
    * - hdfe_adapt_ctrl
      - whole
      - 14,098
@@ -270,7 +271,7 @@ ps, and cells are counted after layout without fill and tap cells.
      - 29.3
      - 548.9
      - 57.3
-     - routed, 0 DRC
+     - routed, 0 DRC, before the engine select, address and write flag came from the register file's flops (SDC of ``reg_sel``, ``reg_addr``, ``reg_write``)
    * - hdfe_align_corr (2 of the correlator's 16 lanes)
      - reduced
      - 16,980
@@ -314,7 +315,7 @@ ps, and cells are counted after layout without fill and tap cells.
      - 31.9
      - 393.7
      - 50.3
-     - routed, 0 DRC, release before
+     - routed, 0 DRC, two releases before
    * - hdfe_dpd_lut_lane (one of the actuator's 24 LUT lanes)
      - sub-unit
      - 11,741
@@ -325,7 +326,7 @@ ps, and cells are counted after layout without fill and tap cells.
      - 8.9
      - 1,330.5
      - 37.5
-     - routed, 0 DRC, release before
+     - routed, 0 DRC, two releases before
    * - hdfe_dpd_mag (of hdfe_dpd_basis)
      - sub-unit
      - 6,644
@@ -336,10 +337,22 @@ ps, and cells are counted after layout without fill and tap cells.
      - 96.0
      - 1,036.0
      - 48.2
-     - routed, 0 DRC, release before
+     - routed, 0 DRC, two releases before
+   * - hdfe_adapt_mat (of hdfe_adapt_engine)
+     - whole
+     - 24,632
+     - 8
+     - 5,928.1
+     - 41.5%
+     - 485.8
+     - 60.2
+     - 1,001.9
+     - 50.0
+     - routed, 0 DRC
 
-The other layouts did not finish. The table gives the cells after
-synthesis and the worst WC slack after the last step that finished.
+The other layouts did not finish or fail a check. The table gives the
+cells after synthesis, unless it says otherwise, and the worst WC slack
+after the last step that finished.
 
 .. list-table:: Layouts that did not finish, ``make pnr``
    :header-rows: 1
@@ -351,38 +364,28 @@ synthesis and the worst WC slack after the last step that finished.
      - last step finished
      - setup WC
      - why it stopped
-   * - hdfe_apb_regs
-     - whole
-     - 30,124
-     - 0
-     - global route
-     - -0.3
-     - stopped in detailed route to free memory; the worst path runs
-       from the bus ports to ``req_valid`` and the shadow-to-active copy
    * - hdfe_lut_builder
      - whole
-     - 36,414
+     - 40,060 after layout
      - 3
-     - clock tree
-     - 43.9
-     - not continued, no memory for it
-   * - hdfe_adapt_mat (of hdfe_adapt_engine)
+     - detailed route, 0 unrouted nets, 0 DRC
+     - 45.1
+     - fails hold at the BC corner by 11.7 ps (WC hold +50.4, BC setup +315.9) on a register to the write address of its accumulator macro, whose clock arrives 24 ps after the register's against a hold time of 50 ps. The flow's hold repair left it. Layout of 123 minutes at 12.3 GB peak
+   * - hdfe_apb_regs
      - whole
-     - 25,089
-     - 8
-     - clock tree
-     - 435.7
-     - not continued, no memory for it
-   * - hdfe_obs_capbuf (2 of the 8 macros of each signal, of
-       hdfe_obs_capture)
+     - 29,992
+     - 0
+     - global route
+     - 33.2
+     - the detailed route passed 22 GB in its first optimization iteration (10,616 violations) and was stopped. The attempt before was killed by the kernel at 11.4 GB. This layout predates the register file's last change (actions gated with the access phase)
+   * - hdfe_obs_capbuf (2 of the 8 macros of each signal, of hdfe_obs_capture)
      - reduced
      - 14,967
      - 6
-     - detailed placement
-     - 512.2
-     - the clock tree step stops at the resizer's buffer limit after
-       4,246 hold buffers, with -229.0 ps hold left at the macros'
-       write-data pins and at the registers fed from the bus ports
+     - global route (release before)
+     - 66.4
+     - its detailed route passed 11.9 GB and was stopped to keep memory for the others. It has 40 max-slew violations after global route (worst 508 ps against 320 ps), which ``syn/pnr_report.py`` does not check. Not run again
+
 
 Gate-level test
 ---------------
@@ -566,8 +569,11 @@ control registers, and the netlist is not buffered before placement.
 Setup slack is 1,186.0 ps with no endpoint within 10% of the period.
 
 The register file decodes the fault and meter clears and the engine
-register select, address and write flag in the APB setup phase, so they
-leave it from flops in the access cycle. The shadow-to-active copy
+register select, address and write flag in the APB setup phase, so the
+access cycle needs only their gating with ``psel`` and ``penable``, which
+keeps a setup phase without an access phase from acting. The engine
+select leaves the register file by 50% of the period and only enables a
+write in the engine registers. The shadow-to-active copy
 ``land_copy`` cannot come from a flop, because a commit lands in the
 cycle in which its sample is accepted and a time-count jump in that cycle
 wins over the landing. The SDC therefore splits its cycle: ``land_copy``
@@ -587,27 +593,23 @@ same path from the capture sideband to the downlink flag as before.
 Layout
 ~~~~~~
 
-A detailed route here needs about 1.2 GB plus 0.25 GB for every 1,000
-cells, so at most three or four of the larger layouts fit in the
-machine's 23 GB beside a regression, and a route of 10,000 to 24,000
-cells took 75 to 210 minutes with other jobs on the same 8 cores. The
-kernel killed the polar clip's route once for memory, and the register
-file's and the polar clip's routes were stopped to keep memory for the
-others and for the final ``.ci/run``. This was the third attempt at most
-of the unfinished layouts, so they are listed as misses. ``make pnr``
-fails while a layout in ``PNR_LAYOUTS`` does not finish.
+The detailed route bounds what runs on this machine. It took 9.8 GB for
+the matrix memory (24,632 cells, 8 macros, 54 minutes), 12.9 GB for the
+LUT builder (40,060 cells, 3 macros) and more than 22 GB for the register
+file (29,992 cells, no macro, a core enlarged for its 7,390 pins), so two
+routes at a time at most fit in its 23 GB, and the register file's fits
+only alone. The routes of this release were run one at a time, the
+others held stopped, beside synthesis and regressions. ``make pnr`` fails
+while a layout in ``PNR_LAYOUTS`` does not finish or fails a check. This
+was the fourth attempt at the register file and the third at the LUT
+builder and the capture buffer, so they are listed as misses.
 
-The engine registers' read path (-210.7 ps after the clock tree before)
-now has its cycle split between the two register blocks in the SDC, as it
-runs at the top level, and the engine registers route with 32.7 ps. The
-register file keeps -0.3 ps after global route.
-
-The capture buffer's clock tree step fails on hold, not setup. Its
-minimum input delay of 5% of the period (136 ps) does not cover the clock
-tree latency at the six macros' clock pins and the input registers, and
-the resizer stops at its buffer limit. The SDC does not yet model that
-latency (for example with a source latency or a larger minimum input
-delay for the capture ports).
+The LUT builder's layout is routed with no DRC violation but fails hold
+at the BC corner by 11.7 ps, on the write address of a macro whose clock
+arrives after the launching register's. The flow repairs hold on its own
+timing, and ``syn/pnr_sta.tcl`` finds the BC violation after the route.
+A hold margin in the flow's repair, or a BC hold repair, would be the
+next step, and neither was tried.
 
 The unit SDC counts input delays from the ideal clock edge while each
 layout's registers capture on the propagated clock, so the setup checks
@@ -620,13 +622,12 @@ keep the plain 5% minimum. A virtual I/O clock with the expected latency
 would be consistent for both checks, but the flow makes every clock
 propagated.
 
-The capture buffer's layout passes the clock tree step and global route
-but has not been routed in detail, and it has 40 max-slew violations
-after global route (worst 508 ps against 320 ps), which
-``syn/pnr_report.py`` does not check. Its macros' clocks arrive 100 to
-150 ps after its registers' at the BC corner, and 1,764 hold buffers pay
-for it. Its detailed route passed 11.9 GB and was stopped to keep memory
-for the final ``.ci/run`` and the other layouts.
+The capture buffer's layout passed the clock tree step and global route
+on the release before but has not been routed in detail, and it has 40
+max-slew violations after global route (worst 508 ps against 320 ps),
+which ``syn/pnr_report.py`` does not check. Its macros' clocks arrive 100
+to 150 ps after its registers' at the BC corner, and 1,764 hold buffers
+pay for it.
 
 Gate-level test
 ~~~~~~~~~~~~~~~

@@ -198,6 +198,10 @@ module hdfe_apb_regs #(
   // a setup phase, the first access cycle.
   wire setup_phase = s_apb_psel & ~s_apb_penable;
 
+  // A setup phase taken in reset acts only if its access phase follows,
+  // because a requester that is reset with the block drops psel.
+  wire in_access = s_apb_psel & s_apb_penable;
+
   reg eng_sel_reg;
   reg eng_write_reg;
   reg [`HDFE_APB_ADDR_W-1:2] eng_addr_reg;
@@ -256,6 +260,7 @@ module hdfe_apb_regs #(
         reg mapped;
         reg read_only;
         reg ctrl_write_reg;
+        wire ctrl_write = ctrl_write_reg & in_access;
         integer write_word;
         integer read_word;
 
@@ -297,20 +302,21 @@ module hdfe_apb_regs #(
               wr_data[`HDFE_METER_OVERRUN_BIT];
         end
 
-        wire fault_refused = fault_write_reg & (status[`HDFE_CS_FLIGHT_BIT] | land_copy[a]);
+        wire fault_write = fault_write_reg & in_access;
+        wire fault_refused = fault_write & (status[`HDFE_CS_FLIGHT_BIT] | land_copy[a]);
 
-        assign ovp_clear[a] = fault_write_reg & ~fault_refused;
-        assign meter_ready_clear[a] = ready_clear_reg;
-        assign meter_overrun_clear[a] = overrun_clear_reg;
+        assign ovp_clear[a] = fault_write & ~fault_refused;
+        assign meter_ready_clear[a] = ready_clear_reg & in_access;
+        assign meter_overrun_clear[a] = overrun_clear_reg & in_access;
 
-        assign req_valid[a] = ctrl_write_reg & ctrl_request_reg & ~ctrl_bad & ~ctrl_flip_bad;
-        assign req_cancel[a] = ctrl_write_reg & ctrl_cancel_reg & ~ctrl_request_reg;
+        assign req_valid[a] = ctrl_write & ctrl_request_reg & ~ctrl_bad & ~ctrl_flip_bad;
+        assign req_cancel[a] = ctrl_write & ctrl_cancel_reg & ~ctrl_request_reg;
         assign req_mode[a*`HDFE_MODE_W+:`HDFE_MODE_W] = ctrl_mode_reg;
         assign req_flip[a] = ctrl_flip_reg;
         assign req_tag[a*`HDFE_TIME_W+:`HDFE_TIME_W] = tag_reg;
-        assign ant_refused[a] = ctrl_write_reg & ctrl_bad;
-        assign ant_flip_refused[a] = ctrl_write_reg & ctrl_flip_bad;
-        assign ant_wr_error[a] = (ctrl_write_reg & (ctrl_bad | ctrl_flip_bad)) |
+        assign ant_refused[a] = ctrl_write & ctrl_bad;
+        assign ant_flip_refused[a] = ctrl_write & ctrl_flip_bad;
+        assign ant_wr_error[a] = (ctrl_write & (ctrl_bad | ctrl_flip_bad)) |
                                  ((tag_write | shadow_write) & busy) | (ant_write & read_only) |
                                  fault_refused;
 
@@ -663,7 +669,7 @@ module hdfe_apb_regs #(
   assign s_apb_prdata = rdata_reg;
   assign s_apb_pslverr = slverr_reg;
 
-  assign eng_reg_sel = eng_sel_reg;
+  assign eng_reg_sel = eng_sel_reg & in_access;
   assign eng_reg_write = eng_write_reg;
   assign eng_reg_addr = {eng_addr_reg, 2'b00};
   assign eng_reg_wdata = s_apb_pwdata;

@@ -77,21 +77,26 @@ set_input_delay -min [expr {$bus_delay_min + $capture_latency_min}] -clock clk $
 # engine address register through the engine registers' read select
 # (hdfe_adapt_regs, reg_addr to reg_rdata) and the register file's response
 # select (hdfe_apb_regs, eng_reg_rdata) into the register file's response
-# register. The register file loads the engine select, address and write
-# flag from the APB setup phase (APB4 holds them into the access phase), so
-# no bus input lies on this path and the read data has the whole cycle.
-# The select, address and write flag leave the register file's flops by 20%
-# of the period, as from any registered neighbour. The engine registers'
-# select gets the next 60%, so the read data reaches the register file at
-# 80%, and the last 20% covers the register file's select and its
-# register's setup. Both sides use this one split, so the three budgets add
-# up to the cycle of the whole path. The write data and mask still pass
-# from the bus pins and keep the bus delay. The minimum delays are those of
-# the other ports.
+# register. The register file loads the engine address and write flag
+# from the APB setup phase (APB4 holds them into the access phase), so no
+# bus input lies on this path and the read data has the whole cycle. The
+# address and write flag leave the register file's flops by 20% of the
+# period, as from any registered neighbour. The engine registers' select
+# gets the next 60%, so the read data reaches the register file at 80%,
+# and the last 20% covers the register file's select and its register's
+# setup. Both sides use this one split, so the three budgets add up to the
+# cycle of the whole path. The engine select is the setup phase flop gated
+# with psel and penable, so that nothing acts without an access phase, and
+# it only enables a write in the engine registers. It leaves the register
+# file by 50% and is taken there. The write data and mask still pass from
+# the bus pins and keep the bus delay. The minimum delays are those of the
+# other ports.
 set eng_sel_outputs [get_ports -quiet -filter "direction == output" {
-  eng_reg_sel eng_reg_addr* eng_reg_write
+  eng_reg_addr* eng_reg_write
 }]
-set eng_sel_inputs [get_ports -quiet -filter "direction == input" {reg_sel reg_addr* reg_write}]
+set eng_sel_inputs [get_ports -quiet -filter "direction == input" {reg_addr* reg_write}]
+set eng_strobe_outputs [get_ports -quiet -filter "direction == output" {eng_reg_sel}]
+set eng_strobe_inputs [get_ports -quiet -filter "direction == input" {reg_sel}]
 set eng_read_outputs [get_ports -quiet {reg_rdata* reg_mapped reg_wr_error}]
 set eng_read_inputs  [get_ports -quiet {eng_reg_rdata* eng_reg_mapped eng_reg_wr_error}]
 
@@ -99,6 +104,10 @@ set_output_delay -max [expr {0.8 * $clk_period}] -clock clk $eng_sel_outputs
 set_output_delay -min 0 -clock clk $eng_sel_outputs
 set_input_delay -max [expr {0.2 * $clk_period}] -clock clk $eng_sel_inputs
 set_input_delay -min $bus_delay_min -clock clk $eng_sel_inputs
+set_output_delay -max [expr {0.5 * $clk_period}] -clock clk $eng_strobe_outputs
+set_output_delay -min 0 -clock clk $eng_strobe_outputs
+set_input_delay -max [expr {0.5 * $clk_period}] -clock clk $eng_strobe_inputs
+set_input_delay -min $bus_delay_min -clock clk $eng_strobe_inputs
 set_output_delay -max [expr {0.2 * $clk_period}] -clock clk $eng_read_outputs
 set_output_delay -min 0 -clock clk $eng_read_outputs
 set_input_delay -max [expr {0.8 * $clk_period}] -clock clk $eng_read_inputs

@@ -202,7 +202,7 @@ release's RTL, and their figures above are from those runs (`make papr`
 
 | issue | reason |
 | --- | --- |
-| Layout is incomplete. 15 of the 20 layouts of `make pnr` are routed with no unrouted net, no router DRC violation and positive setup and hold slack at both corners, and the others did not finish (`doc/signoff.rst`), so the polar clip, the LUT builder, the matrix memory, the register file and the capture buffer have no routed layout. `make pnr` as a whole has not been run, and it fails while a layout in `PNR_LAYOUTS` does not finish. This was the third attempt at most of them, so they are listed as misses. | A detailed route needs about 1.2 GB plus 0.25 GB for every 1,000 cells, so at most three or four of the larger layouts fit in the machine's 23 GB beside a regression, and a route of 10,000 to 24,000 cells took 75 to 210 minutes with other jobs on the same 8 cores. The polar clip's and the register file's routes were stopped to keep memory for the others and the final `.ci/run`. The engine registers route with 32.7 ps (-210.7 ps before the SDC split their read path), and the register file keeps -0.3 ps after global route. The capture buffer's clock tree step fails on hold, because its minimum input delay of 5% of the period (136 ps) does not cover the clock tree latency, which the SDC does not yet model. |
+| Layout is incomplete. 17 of the 20 layouts of `make pnr` are routed with no unrouted net, no router DRC violation and positive setup and hold slack at both corners. The LUT builder is routed with no DRC violation but fails hold at the BC corner by 11.7 ps, and the register file and the capture buffer have no detailed route (`doc/signoff.rst`). Three routed layouts predate a change of their unit's RTL or constraints in this release (the commit engine, the observation schedule and the engine registers), and `make pnr` as a whole has not been run. This was the third or fourth attempt at the three, so they are listed as misses. | A detailed route took 9.8 GB for the matrix memory, 12.9 GB for the LUT builder and more than 22 GB for the register file, whose core is enlarged for its 7,390 pins, so the routes ran one at a time in the machine's 23 GB. The register file's route was stopped at 22 GB after global route at +33.2 ps. The LUT builder's failing path runs from a register to a macro's write address, whose clock arrives 24 ps later against a 50 ps hold time, and no hold margin or BC hold repair was tried. The capture buffer's route passed 11.9 GB on the release before and was not run again. |
 | The gate-level test of the top is a single test at the smallest parameter set, the adaptation engine stays idle in it, and the whole netlist is simulated only as a copy with its combinational cells written as assignments. | Icarus needed about 11 GB to compile the netlist of the release before with a vendor model instance for every cell and stopped at the 8 GiB limit, because the cost lies in each cell instance and net. Compact cell models with one assignment per output saved only about 3%. `make gate` therefore compiles a copy in which every combinational cell is the shortest expression that matches its vendor model on every input of 0, 1 and X, which takes 6.2 GiB for the 1,457,434 cells, and the same target checks each of those expressions against the vendor model. Mapping with ABC gives no smaller netlist to fall back on, because the flow's area script ran out of memory at 8.8 GB on the accumulator's basis and a plain liberty mapping of that module took 3.5 GB and doubled its cells against the generic gates. The engine's 888,146 cells are simulated out of reset and idle, not while the engine learns. `make gate-engine-rtl` covers the other 569,288 cells with the vendor models themselves. From cycle 1,073 the RTL leaves the DAC data unknown, because an idle CFR generator multiplies its unreset excess register by a zero tap, which Verilog makes unknown although the product is zero in hardware. The netlist computes known values there, and the second RTL run of `make gate-rtl` gives those registers known values and finds every valid DAC sample known. `make gate-units` passes on the netlists of seven units. |
 | Synthesis of the alignment unit took 26 minutes and the accumulator 23 minutes in the last whole `make synth`, against limits of 60 minutes, and took up to 60 minutes on a more loaded machine before. | Flattened, ABC does not finish them. Kept hierarchical, the actuator is mapped with ABC's area script, which makes its lanes about 1.4 times larger. |
 | Before placement 888 pins of the accumulator (13 in each of its 68 lanes) exceed the 320 ps slew limit at 878.7 ps. | They are driven by the per-lane control registers, and the netlist is not buffered before placement. Setup slack is 1,186.0 ps with no endpoint within 10% of the period. |
