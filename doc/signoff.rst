@@ -30,10 +30,10 @@ error while any unit fails or does not finish.
 
 The table comes from one whole ``make synth`` run of all 17 units, three
 at a time (``SYN_JOBS``), which took 33 min 41 s wall at 3.3 GB peak with
-two layouts on the same machine. It was run on the commit before the
-change of the CFR delay line's sideband register, and ``hdfe_cfr_stage``
-was synthesized again on the final RTL (below). Every unit meets 2,712
-ps. The glue modules (``hdfe_tx_path``, ``hdfe_adapt_engine`` with its
+two layouts on the same machine. It was run before the last changes of
+the CFR delay line's sideband register and of the register file, and
+``make synth`` of ``hdfe_cfr_stage`` and ``hdfe_apb_regs`` on this
+release's RTL gave their rows. Every unit meets 2,712 ps. The glue modules (``hdfe_tx_path``, ``hdfe_adapt_engine`` with its
 register block and matrix memory, and ``hdfe_top``) are not synthesized
 on their own.
 
@@ -57,9 +57,9 @@ on their own.
      - 37,300.2
      - 808.7
    * - hdfe_cfr_stage (3 macros)
-     - 125,005
-     - 19,466.9
-     - 812.9
+     - 125,387
+     - 19,493.3
+     - 850.6
    * - hdfe_solver (7 macros)
      - 83,587
      - 12,919.9
@@ -81,9 +81,9 @@ on their own.
      - 5,880.4
      - 287.6
    * - hdfe_apb_regs
-     - 29,992
-     - 3,869.8
-     - 237.7
+     - 30,233
+     - 3,883.5
+     - 118.1
    * - hdfe_polar_clip
      - 28,089
      - 3,466.2
