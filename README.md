@@ -177,7 +177,7 @@ known issues list every open point.
 | input-to-DAC latency across every commit kind | fixed | 443 input samples | `make test` (`test_path_commits.py`) |
 | line and branch coverage of the RTL, both builds, unit and top-level tests | 90% each | 99.8% (1,423 of 1,426 points) of lines and 99.8% (1,542 of 1,545) of branches, 24 exclusions with reasons | `make coverage` |
 | cover points of the test plan | every one hit | 61 of 61 | `make coverage` |
-| clock at the slow corner | 368.64 MHz (2,712 ps) | every unit of `make synth` meets 2,712 ps before placement (worst setup slack +56.2 ps, `hdfe_tx_output`), the accumulator, the solver and the register file on RTL that has changed since. Every routed layout has positive setup and hold slack at the WC and BC corners, some layouts did not finish, and the whole large-build top did not finish synthesis and has no layout (listed) | `make synth`, `make pnr` |
+| clock at the slow corner | 368.64 MHz (2,712 ps) | every unit of `make synth` meets 2,712 ps before placement (worst setup slack +56.2 ps, `hdfe_tx_output`). 17 of the 20 layouts are routed with positive setup and hold slack at the WC and BC corners, the LUT builder fails BC hold by 11.7 ps, two layouts did not finish, and the whole large-build top has no layout (listed) | `make synth`, `make pnr` |
 | formal proofs of commit and bank ownership (one antenna) and of the builder's readiness after its flip request (two antennas) | every property | 9 of 9 tasks pass, every property unbounded (k-induction at depths 6 to 12, abc pdr for the builder) | `make formal` |
 | mutants | every one killed or proved equivalent, at most two waived | 45 rows: 37 killed by a testbench check, 6 proved equivalent, 2 waived (M16, M21), no survivor left | `make mutants`, `make equiv` |
 | `.ci/run` on a clean clone with an empty HOME, 8 cores | 30 minutes and under 3 hours of CPU time | 73 min 6 s and 5.34 hours, with layouts on the same machine (miss, listed) | `.ci/run` |
