@@ -447,36 +447,35 @@ listed below.
    * - target
      - result
    * - ``make gate-synth``
-     - finished in 735 s at 3.3 GiB peak, with other synthesis runs on
-       the same 8 cores
+     - finished in 481 s at 3.5 GB peak
    * - netlist
-     - 1,457,434 standard cells counting every module instance (113,750
-       flip-flops) and 61 macros, no unknown cell, internal cell or
-       behavioural block
+     - 1,456,982 cells in Yosys's count of every module instance, 61 of
+       them macros, no unknown cell, internal cell or behavioural block
    * - ``make gate``, RTL
-     - passes, 4,026 cycles with 3,000 DAC beats in 8 s
+     - passes, 4,026 cycles with 3,000 DAC beats in 6 s
    * - ``make gate-rtl``, second run
-     - passes in 8 s with every valid DAC sample known, and its trace
-       matches the first run's, where it knows 47,200 digits that the
-       first run leaves unknown
+     - passes with every valid DAC sample known, and its trace matches
+       the first run's, where it knows 47,200 digits that the first run
+       leaves unknown
    * - ``make gate``, cell check
      - passes, the 9 combinational cell types of the netlist (AND2, AO22,
        INV, NOR2, OR2, TIEHI, TIELO, XNOR2 and XOR2) equal their vendor
        models on all 81 input combinations
    * - ``make gate``, netlist
-     - passes. The inlined copy compiled in 144 s at 6.2 GiB and ran in
-       711 s at 2.1 GiB. Every control output is known from the last
+     - passes. The inlined copy compiled in 109 s at 6.5 GB and ran in
+       713 s at 2.2 GB. Every control output is known from the last
        reset cycle on, and the trace matches the RTL on all 4,010 traced
        cycles, with 47,200 DAC digits known in the netlist where the RTL
        leaves them unknown
-   * - ``make gate-engine-rtl``
+   * - ``make gate-engine-rtl`` (commit before the register file's last
+       change)
      - passes. It compiled in 72 s at 5.9 GiB and ran in 989 s at 2.1
        GiB, and its trace matches the RTL on all 4,010 traced cycles, with
        the same 47,200 DAC digits known
 
-These runs were made on the commit before the register file's
-setup-phase clears, the observation TDD label change and the last SDC
-changes.
+``make gate-synth`` and ``make gate`` were run on this release's RTL,
+``make gate-engine-rtl`` on the commit before the register file's
+setup-phase strobes and the observation TDD label change.
 
 Continuous integration
 ----------------------

@@ -856,10 +856,10 @@ The five corner cases of the requirements are
      - measured
    * - lines of the shipped RTL
      - 90%
-     - 99.8% (1,422 of 1,425 points)
+     - 99.8% (1,448 of 1,451 points)
    * - branches of the shipped RTL
      - 90%
-     - 99.8% (1,542 of 1,545 points)
+     - 99.8% (1,578 of 1,581 points)
    * - cover points hit
      - every one
      - 61 of 61
@@ -868,7 +868,7 @@ The five corner cases of the requirements are
      - 24
 
 These figures come from one ``.ci/run`` on a clean clone: every unit and
-top-level test of both builds, 983 runs of 16 benches, with the directed
+top-level test of both builds, 1,024 runs of 16 benches, with the directed
 unit tests of the alignment's delay and step clamps, the solver's
 non-finite, subnormal and tiny inputs, the accumulator's block-exponent
 limits and the CFR excess limits. Three lines and three branches stay

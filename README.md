@@ -175,7 +175,7 @@ known issues list every open point.
 | alignment error power without noise, through the receiver model, gains 0.25 to 1.5 | -65 dB or less (`doc/alignment.rst`) | -66.0 to -68.2 dB | `make test` (`test_eng_model.py`) |
 | condition check at reset values: captures accepted, degenerate cases refused | every one | 24 of 24 captures a build accepted, every tone, copy, collinear, empty and too-few case refused | `make test` (`test_unit_solver.py`) |
 | input-to-DAC latency across every commit kind | fixed | 443 input samples | `make test` (`test_path_commits.py`) |
-| line and branch coverage of the RTL, both builds, unit and top-level tests | 90% each | 99.8% (1,423 of 1,426 points) of lines and 99.8% (1,542 of 1,545) of branches, 24 exclusions with reasons | `make coverage` |
+| line and branch coverage of the RTL, both builds, unit and top-level tests | 90% each | 99.8% (1,448 of 1,451 points) of lines and 99.8% (1,578 of 1,581) of branches, 24 exclusions with reasons | `make coverage` |
 | cover points of the test plan | every one hit | 61 of 61 | `make coverage` |
 | clock at the slow corner | 368.64 MHz (2,712 ps) | every unit of `make synth` meets 2,712 ps before placement (worst setup slack +56.2 ps, `hdfe_tx_output`). 17 of the 20 layouts are routed with positive setup and hold slack at the WC and BC corners, the LUT builder fails BC hold by 11.7 ps, two layouts did not finish, and the whole large-build top has no layout (listed) | `make synth`, `make pnr` |
 | formal proofs of commit and bank ownership (one antenna) and of the builder's readiness after its flip request (two antennas) | every property | 9 of 9 tasks pass, every property unbounded (k-induction at depths 6 to 12, abc pdr for the builder) | `make formal` |
@@ -203,7 +203,7 @@ release's RTL, and their figures above are from those runs (`make papr`
 | issue | reason |
 | --- | --- |
 | Layout is incomplete. 17 of the 20 layouts of `make pnr` are routed with no unrouted net, no router DRC violation and positive setup and hold slack at both corners. The LUT builder is routed with no DRC violation but fails hold at the BC corner by 11.7 ps, and the register file and the capture buffer have no detailed route (`doc/signoff.rst`). Three routed layouts predate a change of their unit's RTL or constraints in this release (the commit engine, the observation schedule and the engine registers), and `make pnr` as a whole has not been run. This was the third or fourth attempt at the three, so they are listed as misses. | A detailed route took 9.8 GB for the matrix memory, 12.9 GB for the LUT builder and more than 22 GB for the register file, whose core is enlarged for its 7,390 pins, so the routes ran one at a time in the machine's 23 GB. The register file's route was stopped at 22 GB after global route at +33.2 ps. The LUT builder's failing path runs from a register to a macro's write address, whose clock arrives 24 ps later against a 50 ps hold time, and no hold margin or BC hold repair was tried. The capture buffer's route passed 11.9 GB on the release before and was not run again. |
-| The gate-level test of the top is a single test at the smallest parameter set, the adaptation engine stays idle in it, and the whole netlist is simulated only as a copy with its combinational cells written as assignments. | Icarus needed about 11 GB to compile the netlist of the release before with a vendor model instance for every cell and stopped at the 8 GiB limit, because the cost lies in each cell instance and net. Compact cell models with one assignment per output saved only about 3%. `make gate` therefore compiles a copy in which every combinational cell is the shortest expression that matches its vendor model on every input of 0, 1 and X, which takes 6.2 GiB for the 1,457,434 cells, and the same target checks each of those expressions against the vendor model. Mapping with ABC gives no smaller netlist to fall back on, because the flow's area script ran out of memory at 8.8 GB on the accumulator's basis and a plain liberty mapping of that module took 3.5 GB and doubled its cells against the generic gates. The engine's 888,146 cells are simulated out of reset and idle, not while the engine learns. `make gate-engine-rtl` covers the other 569,288 cells with the vendor models themselves. From cycle 1,073 the RTL leaves the DAC data unknown, because an idle CFR generator multiplies its unreset excess register by a zero tap, which Verilog makes unknown although the product is zero in hardware. The netlist computes known values there, and the second RTL run of `make gate-rtl` gives those registers known values and finds every valid DAC sample known. `make gate-units` passes on the netlists of seven units. |
+| The gate-level test of the top is a single test at the smallest parameter set, the adaptation engine stays idle in it, and the whole netlist is simulated only as a copy with its combinational cells written as assignments. | Icarus needed about 11 GB to compile the netlist with a vendor model instance for every cell (release before) and stopped at the 8 GiB limit, because the cost lies in each cell instance and net. `make gate` therefore compiles a copy in which every combinational cell is the shortest expression that matches its vendor model on every input of 0, 1 and X (6.5 GB for the 1,456,982 cells), and the same target checks each expression against the vendor model. The engine's cells are simulated out of reset and idle, not while the engine learns. `make gate-engine-rtl` covers the other cells with the vendor models themselves, on the commit before the register file's last change. The RTL run leaves DAC data unknown from cycle 1,073, because an idle CFR generator multiplies its unreset excess register by a zero tap, and the second run of `make gate-rtl` with those registers known finds every valid DAC sample known (`doc/signoff.rst`). |
 | Synthesis of the alignment unit took 26 minutes and the accumulator 23 minutes in the last whole `make synth`, against limits of 60 minutes, and took up to 60 minutes on a more loaded machine before. | Flattened, ABC does not finish them. Kept hierarchical, the actuator is mapped with ABC's area script, which makes its lanes about 1.4 times larger. |
 | Before placement 888 pins of the accumulator (13 in each of its 68 lanes) exceed the 320 ps slew limit at 878.7 ps. | They are driven by the per-lane control registers, and the netlist is not buffered before placement. Setup slack is 1,186.0 ps with no endpoint within 10% of the period. |
 | `hdfe_align.v` has about 620 lines of logic, just past the split point. | The equivalence proof of M33 names its peak registers, and the file was left whole. |
