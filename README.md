@@ -146,15 +146,19 @@ and gate-level methods, their results and the CI stages are given in
 
 ## Release state
 
-The last `.ci/run` passed lint, test (822 passed, 1 expected failure),
-elab, coverage and formal, and `make mutants` and `make equiv` passed on
-the final commit, so the coverage, formal and mutant targets are met. PAPR, EVM, the closed-loop ACLR and the latency
-targets are met, the closed-loop figures on an earlier release's RTL with
-`test_loop_targets.py` passing on this one. Every synthesized unit meets
-2,712 ps at the slow corner before placement. The release is not signed off for layout or
-gate level: the layout is incomplete, the gate-level test has not run on
-the whole netlist of the top, and `.ci/run` misses its time targets. The
-known issues list every open point.
+This version is not a release. It has every feature of the requirements,
+and no known data corruption or hang. It passes lint, test, elab,
+coverage, formal, mutants and equiv in `.ci/run`, and it meets the PAPR,
+EVM, ACLR (uncorrected and after five iterations in both builds) and
+latency targets on its own RTL. Every unit of `make synth` meets 2,712 ps
+at the slow corner, and the gate-level test passes on the whole netlist of
+the top. It is held back by the layout: 17 of the 20 layouts of `make pnr`
+are routed clean, the LUT builder fails hold at the BC corner by 11.7 ps,
+the register file's and the capture buffer's detailed routes did not
+finish, and `make pnr` has not run as a whole. `.ci/run` also misses its
+time target. The known issues list every open point, and
+[`doc/signoff.rst`](doc/signoff.rst) gives the synthesis, layout,
+gate-level and CI figures.
 
 ## Results
 
