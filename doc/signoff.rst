@@ -490,10 +490,9 @@ misses.
 
 The requirements allow 30 minutes on 8 cores and 3 hours of CPU time. The
 last whole ``.ci/run`` ran on a clean clone with an empty HOME on this
-8-core machine and took 73 min 6 s and 5.34 hours of CPU time, so both
-targets are missed. At 5.3 hours of CPU time a 2-core machine would need
-over 2 hours. Two layouts shared the machine during the run, which
-stretches both wall and CPU time.
+8-core machine, with nothing else running, and took 29 min 41 s and 3.47
+hours of CPU time, so the wall target is met and the CPU target missed.
+At 3.5 hours of CPU time a 2-core machine would need nearly 2 hours.
 
 .. list-table:: Stages of the last whole ``.ci/run``
    :header-rows: 1
@@ -503,52 +502,48 @@ stretches both wall and CPU time.
      - CPU
      - result
    * - setup
-     - 4 s
-     - 4 s
+     - 2 s
+     - 2 s
      - 
    * - lint
-     - 62 s
-     - 63 s
-     - 
+     - 29 s
+     - 30 s
+     - passes
    * - test
-     - 3,651 s
-     - 16,595 s
-     - 822 passed and 1 expected failure
+     - 1,420 s
+     - 11,094 s
+     - 884 passed, ccache 141 hits of 447 compiles
    * - elab
-     - 73 s
-     - 93 s
-     - 
+     - 33 s
+     - 43 s
+     - passes
    * - coverage
-     - 22 s
-     - 22 s
-     - 
+     - 9 s
+     - 10 s
+     - 99.8% of lines and of branches, 61 of 61 cover points
    * - formal
-     - 47 s
-     - 76 s
-     - 
+     - 28 s
+     - 43 s
+     - 9 tasks pass
    * - mutants
-     - 527 s
-     - 2,369 s
-     - 8 jobs, failed because the capture buffer's new parameter had moved
-       M08's line
+     - 175 s
+     - 1,034 s
+     - 8 jobs, 37 killed, 6 proved equivalent in equiv, 2 waived
    * - equiv
-     - 
-     - 
-     - not run, the run stopped after the mutant stage
+     - 85 s
+     - 242 s
+     - 6 rows proved
    * - all
-     - 73 min 6 s
-     - 5.34 hours
-     - 
+     - 29 min 41 s
+     - 3.47 hours
+     - passes
 
-With M08's line corrected, ``make mutants`` and ``make equiv`` passed on
-a clean clone of the final commit: mutants in 507 s and 2,313 CPU seconds
-(37 killed by a testbench check, 6 proved equivalent, 2 waived) and equiv
-in 135 s (6 rows proved). The other stages ran on the commit before,
-which differs only in that table row and in documents. The release before
-took 71 min 12 s and 5.07 hours. The test stage grew with the top-level
-settings test (ten closed-loop runs, about 25 CPU minutes), and it is
-bound by the large-build top compile and the longest closed-loop runs
-after it.
+The test stage is bound by simulation. Line and branch instrumentation
+doubles the time of a top-level simulation (a closed-loop step of the
+small build takes 28.0 s instrumented and 14.3 s without), and the unit
+benches compile their run-once code at -O0. The test workers run NumPy
+with one BLAS thread, because a thread per core in every worker only
+spins.
 
 Open points
 -----------

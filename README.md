@@ -184,7 +184,7 @@ gate-level and CI figures.
 | clock at the slow corner | 368.64 MHz (2,712 ps) | every unit of `make synth` meets 2,712 ps before placement (worst setup slack +56.2 ps, `hdfe_tx_output`). 17 of the 20 layouts are routed with positive setup and hold slack at the WC and BC corners, the LUT builder fails BC hold by 11.7 ps, two layouts did not finish, and the whole large-build top has no layout (listed) | `make synth`, `make pnr` |
 | formal proofs of commit and bank ownership (one antenna) and of the builder's readiness after its flip request (two antennas) | every property | 9 of 9 tasks pass, every property unbounded (k-induction at depths 6 to 12, abc pdr for the builder) | `make formal` |
 | mutants | every one killed or proved equivalent, at most two waived | 45 rows: 37 killed by a testbench check, 6 proved equivalent, 2 waived (M16, M21), no survivor left | `make mutants`, `make equiv` |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores | 30 minutes and under 3 hours of CPU time | 73 min 6 s and 5.34 hours, with layouts on the same machine (miss, listed) | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores | 30 minutes and under 3 hours of CPU time | 29 min 41 s and 3.47 hours (CPU time missed, listed) | `.ci/run` |
 
 PAPR and EVM are measured at the 737.28 Msps DAC output of the large
 build, on one slot of 14 symbols, and the RTL output matches the model
@@ -211,7 +211,7 @@ release's RTL, and their figures above are from those runs (`make papr`
 | Synthesis of the alignment unit took 26 minutes and the accumulator 23 minutes in the last whole `make synth`, against limits of 60 minutes, and took up to 60 minutes on a more loaded machine before. | Flattened, ABC does not finish them. Kept hierarchical, the actuator is mapped with ABC's area script, which makes its lanes about 1.4 times larger. |
 | Before placement 888 pins of the accumulator (13 in each of its 68 lanes) exceed the 320 ps slew limit at 878.7 ps. | They are driven by the per-lane control registers, and the netlist is not buffered before placement. Setup slack is 1,186.0 ps with no endpoint within 10% of the period. |
 | `hdfe_align.v` has about 620 lines of logic, just past the split point. | The equivalence proof of M33 names its peak registers, and the file was left whole. |
-| `.ci/run` misses its targets of 30 minutes on 8 cores and 3 hours of CPU time, and at 5.3 hours of CPU time a 2-core machine would need over 2 hours. | The last whole run took 73 min 6 s and 5.34 hours with two layouts on the machine (release before 71 min 12 s and 5.07 hours). The test stage took 3,651 s and 16,595 CPU seconds (822 passed, 1 expected failure), bound by the large-build top compile and the longest closed-loop runs, and grew with the settings test (ten closed-loop runs, about 25 CPU minutes). Setup 4 s and 4 s, lint 62 s and 63 s, elab 73 s and 93 s, coverage 22 s and 22 s, formal 47 s and 76 s, mutants 527 s and 2,369 s with 8 jobs. The mutant stage failed on M08's moved line, so equiv was not run. With the line corrected both passed on the final commit (mutants 507 s and 2,313 CPU seconds, 37 killed, 6 proved equivalent, 2 waived, equiv 135 s, 6 rows proved). The other stages ran on the commit before. |
+| `.ci/run` misses its target of 3 hours of CPU time, and a 2-core machine would need nearly 2 hours. | The last whole run on a clean clone with an empty HOME on this 8-core machine took 29 min 41 s and 3.47 hours of CPU time, with nothing else running (`doc/signoff.rst`). The test stage takes 11,094 of the 12,497 CPU seconds, and line and branch instrumentation doubles the time of a top-level simulation. Running the long closed-loop tests on uninstrumented builds would save an estimated several thousand CPU seconds, but only if a run's coverage data shows they hit no point that no other test hits, which was not measured. |
 | An accumulation takes 212,834 cycles in the large build against about 210,000 in the requirements. | 13 passes of 16,256 samples need 211,328 cycles before fill and hand-over. |
 | A run's settings written in the exact cycle the run starts are checked only in the controller's unit bench (`test_unit_adapt.py::test_adapt_settings`). | `test_loop_settings.py` writes `ADAPT_MARGIN`, `ADAPT_CEIL`, `ADAPT_LIMITS` bits 7:0 and `ENG_CTRL` early in the alignment of a run, in the last cycle of the alignment or the accumulation, and while a rollback waits to land, in both builds. The testbench places its writes from events it can observe and has no way to reach the start cycle itself from the bus. The large-build runs of the late writes were first run in the final `.ci/run`. |
 | `ADAPT_MARGIN` resets to 4.0, a wide margin for rollback. | In the four-antenna run a good update raised the error power by a factor of 1.54, so 1.25 rolls back good work and 2.0 leaves 1.1 dB of headroom. |
