@@ -156,7 +156,7 @@ the top. It is held back by the layout: 17 of the 20 layouts of `make pnr`
 are routed clean, the LUT builder fails hold at the BC corner by 11.7 ps,
 the register file's and the capture buffer's detailed routes did not
 finish, and `make pnr` has not run as a whole. `.ci/run` also misses its
-time target. The known issues list every open point, and
+CPU-time target. The known issues list every open point, and
 [`doc/signoff.rst`](doc/signoff.rst) gives the synthesis, layout,
 gate-level and CI figures.
 
@@ -213,7 +213,7 @@ release's RTL, and their figures above are from those runs (`make papr`
 | `hdfe_align.v` has about 620 lines of logic, just past the split point. | The equivalence proof of M33 names its peak registers, and the file was left whole. |
 | `.ci/run` misses its target of 3 hours of CPU time, and a 2-core machine would need nearly 2 hours. | The last whole run on a clean clone with an empty HOME on this 8-core machine took 29 min 41 s and 3.47 hours of CPU time, with nothing else running (`doc/signoff.rst`). The test stage takes 11,094 of the 12,497 CPU seconds, and line and branch instrumentation doubles the time of a top-level simulation. Running the long closed-loop tests on uninstrumented builds would save an estimated several thousand CPU seconds, but only if a run's coverage data shows they hit no point that no other test hits, which was not measured. |
 | An accumulation takes 212,834 cycles in the large build against about 210,000 in the requirements. | 13 passes of 16,256 samples need 211,328 cycles before fill and hand-over. |
-| A run's settings written in the exact cycle the run starts are checked only in the controller's unit bench (`test_unit_adapt.py::test_adapt_settings`). | `test_loop_settings.py` writes `ADAPT_MARGIN`, `ADAPT_CEIL`, `ADAPT_LIMITS` bits 7:0 and `ENG_CTRL` early in the alignment of a run, in the last cycle of the alignment or the accumulation, and while a rollback waits to land, in both builds. The testbench places its writes from events it can observe and has no way to reach the start cycle itself from the bus. The large-build runs of the late writes were first run in the final `.ci/run`. |
+| A run's settings written in the exact cycle the run starts are checked only in the controller's unit bench (`test_unit_adapt.py::test_adapt_settings`). | `test_loop_settings.py` writes `ADAPT_MARGIN`, `ADAPT_CEIL`, `ADAPT_LIMITS` bits 7:0 and `ENG_CTRL` early in the alignment of a run, in the last cycle of the alignment or the accumulation, and while a rollback waits to land, in both builds. The testbench places its writes from events it can observe and has no way to reach the start cycle itself from the bus. |
 | `ADAPT_MARGIN` resets to 4.0, a wide margin for rollback. | In the four-antenna run a good update raised the error power by a factor of 1.54, so 1.25 rolls back good work and 2.0 leaves 1.1 dB of headroom. |
 | Three lines and three branches stay unhit in the final `.ci/run`: two lines and a branch of `hdfe_align_solve.v`, a case item of `hdfe_solver_prep.v`, a branch of `hdfe_ne_accum.v` and an ingress fill state. | Three ranges of `doc/alignment.rst` cannot be reached with its own arithmetic: the clamp of the first fractional lag (its quotient never exceeds 32,768 in magnitude), an inverse-gain shift above 32 (at most 29 with 16-bit samples) and a zero W at a gain solve after a nonzero correlation peak. The other points were not traced to a range of the specification. None is excluded, so they count against the coverage figure. |
 | Halt reason 5 (rollback to a bank that is no longer a valid target) cannot be reached from the ports. | Only engine flips change the bank while the engine owns it, and disabling adaptation returns the iteration to idle. `test_loop_halts.py::test_bank_changed_while_disabled` checks the specified outcome instead, and its line is excluded from coverage with this reason. |
