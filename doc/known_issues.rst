@@ -1,0 +1,201 @@
+Known issues
+============
+
+This version of Humenne-DFE has every feature of the requirements. Every
+open point of its design, verification and sign-off is listed below with
+its reason. The synthesis, layout, gate-level and CI figures behind these
+points are given in ``doc/signoff.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - issue
+     - reason
+   * - Matrix window reads sustain one beat every two cycles.
+     - The matrix memory's read port is shared with the engine.
+   * - The write mask of the 1R1W macro is tied high.
+     - The PDK does not state its polarity or the read-during-write
+       behaviour.
+   * - The LUT bus port serves one request at a time, about 8 cycles a
+       16-byte write.
+     - Loading is not throughput-critical.
+   * - ``ADAPT_MARGIN`` resets to 4.0, a wide margin for rollback.
+     - In the four-antenna run a good update raised the error power by a
+       factor of 1.54, so 1.25 rolls back good work and 2.0 leaves 1.1 dB
+       of headroom.
+   * - The solver rounds every Gram and cross entry to FP32 as it reads it,
+       so an on-chip solve without loading (``ADAPT_DELTA`` 0) does not
+       gain from the block words.
+     - On 16 requantized copies of the first closed-loop capture the
+       unloaded FP32 solve loses 0.16 to 28.0 dB (large) and 0.03 to
+       1.96 dB (small) against float64. With ``ADAPT_DELTA`` at 1e-6 or
+       1e-5 it stays within 0.02 dB of the loaded float64 fit. The block
+       words serve the software solve of the matrix-only mode.
+   * - The condition check refuses a constant-envelope tone only by a
+       factor of 1.08 at its first failing pivot, and a copied function by
+       a margin of 2.8.
+     - In the FP32 model of the check on the block-word matrices, a tone's
+       pivot 1 reaches 7.43 eps against ``ADAPT_PIVOT`` 3e-6 (8 eps) at an
+       rms level of 0.1 with the second PA model, and its later pivots
+       fall to 1.2 to 3.3 eps, so the tone is still refused there if
+       pivot 1 passes. A scaled, rotated copy of another function reaches
+       2.83 eps. Healthy captures keep margins of 2.7 (K = 40) and 4.4
+       (K = 24) (``doc/solver.rst``,
+       ``test_unit_solver.py::test_solver_check_margins``).
+   * - Halt reason 5 (rollback to a bank that is no longer a valid target)
+       cannot be reached from the ports.
+     - Only engine flips change the bank while the engine owns it, and
+       disabling adaptation returns the iteration to idle.
+       ``test_loop_halts.py::test_bank_changed_while_disabled`` checks the
+       specified outcome instead, and its line is excluded from coverage
+       with this reason.
+   * - A path reset's clearing of the tap idle count cannot be seen at the
+       ports.
+     - The path leaves reset muted, and the tap beats that follow clear the
+       count anyway. ``test_unit_obs.py::test_obs_tap_idle`` checks it in
+       the unit bench.
+   * - ``hdfe_align.v`` has about 620 lines of logic, just past the split
+       point.
+     - The equivalence proof of M33 names its peak registers, and the file
+       was left whole.
+   * - An accumulation takes 212,834 cycles in the large build against
+       about 210,000 in the requirements.
+     - 13 passes of 16,256 samples need 211,328 cycles before fill and
+       hand-over.
+   * - A run's settings written in the exact cycle the run starts are
+       checked only in the controller's unit bench
+       (``test_unit_adapt.py::test_adapt_settings``).
+     - ``test_loop_settings.py`` writes ``ADAPT_MARGIN``, ``ADAPT_CEIL``,
+       ``ADAPT_LIMITS`` bits 7:0 and ``ENG_CTRL`` early in the alignment of
+       a run, in the last cycle of the alignment or the accumulation, and
+       while a rollback waits to land, in both builds. The testbench
+       places its writes from events it can observe and has no way to
+       reach the start cycle itself from the bus.
+   * - The top-level refusal of a waiting flip by a software commit on the
+       same sample (``test_loop_dr.py::test_dr3_claim_through_flip``) does
+       not read the claim bit.
+     - A refusal because the epoch or live bank moved is not told apart
+       from one because a software commit landed on the same sample.
+       ``test_loop_engine_reset.py`` checks the claim's end by an engine
+       reset during the build, in both builds.
+   * - An idle-antenna run has room for one round of captures more than its
+       actions need in round robin, so a build of the held antenna that
+       fails twice (a refused solve or a rollback) ends the run with an
+       action not taken, and a rollback of another antenna while the flip
+       waits fails the wait checks.
+     - The loop at reset values has neither refusals nor rollbacks
+       (``test_loop_targets.py``), and a capture step simulates about
+       330,000 cycles. Each run refuses every solve of its first step after
+       the hold, so its captures are taken again on the next antennas and
+       the later steps shift.
+   * - The DR-1 tests keep the bus busy through a token's flight but do not
+       write in every single cycle.
+     - The window refuses LUT beats at about 16 beats in 38 cycles. The
+       formal proofs of ``make formal`` cover every cycle for one antenna.
+   * - The formal proof of the LUT port assumes that a flip takes at least
+       15 cycles from its landing to the actuator, and every proof assumes
+       that the time count never wraps.
+     - The path from the commit engine to the actuator is hundreds of
+       cycles long, and a 64-bit count of 368.64 MHz cycles wraps after
+       about 1,600 years.
+   * - The solver bench does not feed infinite or NaN Gram and cross
+       entries.
+     - The block words cannot hold them. Words whose rounding to FP32
+       overflows take their place and refuse with reason 4, and the energy
+       entry, still FP32, keeps its NaN and infinity cases.
+   * - Three lines and three branches stay unhit in the final ``.ci/run``:
+       two lines and a branch of ``hdfe_align_solve.v``, a case item of
+       ``hdfe_solver_prep.v``, a branch of ``hdfe_ne_accum.v`` and an
+       ingress fill state.
+     - Three ranges of ``doc/alignment.rst`` cannot be reached with its own
+       arithmetic: the clamp of the first fractional lag (its quotient
+       never exceeds 32,768 in magnitude), an inverse-gain shift above 32
+       (at most 29 with 16-bit samples) and a zero W at a gain solve after
+       a nonzero correlation peak. The other points were not traced to a
+       range of the specification. None is excluded, so they count against
+       the coverage figure.
+   * - Only 16 mutant rows were drawn for the engine and protection units.
+     - Their 8,700 lines would warrant about 32 at the density of the first
+       table. The draw was held at 16 to keep the mutant run inside the CI
+       time.
+   * - The order in which ``make test`` hands out tests comes from a fixed
+       table of durations in ``dv/tests/conftest.py``, measured once.
+     - As tests change, the order gets worse but never wrong.
+   * - ``.ci/run`` misses its target of 3 hours of CPU time, and a 2-core
+       machine would need nearly 2 hours.
+     - The last whole run on a clean clone with an empty HOME on this
+       8-core machine took 29 min 41 s and 3.47 hours of CPU time, with
+       nothing else running. The test stage takes 11,094 of the 12,497 CPU
+       seconds, and line and branch instrumentation doubles the time of a
+       top-level simulation. Running the long closed-loop tests on
+       uninstrumented builds would save an estimated several thousand CPU
+       seconds, but only if a run's coverage data shows they hit no point
+       that no other test hits, which was not measured.
+   * - Layout is incomplete. 17 of the 20 layouts of ``make pnr`` are routed
+       with no unrouted net, no router DRC violation and positive setup and
+       hold slack at both corners. The LUT builder is routed with no DRC
+       violation but fails hold at the BC corner by 11.7 ps, and the
+       register file and the capture buffer have no detailed route. Three
+       routed layouts predate a change of their unit's RTL or constraints
+       in this release (the commit engine, the observation schedule and the
+       engine registers), and ``make pnr`` as a whole has not been run. The
+       LUT builder, the register file and the capture buffer are listed as
+       misses after three or four attempts each.
+     - A detailed route took 9.8 GB for the matrix memory, 12.9 GB for the
+       LUT builder and more than 22 GB for the register file, whose core is
+       enlarged for its 7,390 pins, so the routes ran one at a time in the
+       machine's 23 GB. The register file's route was stopped at 22 GB
+       after global route at +33.2 ps. The LUT builder's failing path runs
+       from a register to a macro's write address, whose clock arrives
+       24 ps later against a 50 ps hold time, and no hold margin or BC hold
+       repair was tried. The capture buffer's route passed 11.9 GB on the
+       release before and was not run again.
+   * - The capture buffer's layout passes the clock tree step and global
+       route but has not been routed in detail, and it has 40 max-slew
+       violations after global route (worst 508 ps against 320 ps), which
+       ``syn/pnr_report.py`` does not check.
+     - Its macros' clocks arrive 100 to 150 ps after its registers' at the
+       BC corner, and 1,764 hold buffers pay for it. Its detailed route
+       passed 11.9 GB and was stopped to keep memory for the final
+       ``.ci/run`` and the other layouts.
+   * - The unit SDC counts input delays from the ideal clock edge while each
+       layout's registers capture on the propagated clock, so the setup
+       checks of input paths are optimistic by the capturing register's
+       clock insertion delay (250 to 480 ps in the capture buffer's
+       layout).
+     - The capture buffer's minimum input delay includes 240 ps for the
+       launching register's insertion delay, because its hold repair ran
+       out of buffers without it, and the other units keep the plain 5%.
+       The flow makes every clock propagated, so a virtual I/O clock is not
+       used.
+   * - Synthesis of the alignment unit took 26 minutes and the accumulator
+       23 minutes in the last whole ``make synth``, against limits of 60
+       minutes, and up to 60 minutes on a more loaded machine in an earlier
+       run.
+     - Flattened, ABC does not finish them. Kept hierarchical, the actuator
+       is mapped with ABC's area script, which makes its lanes about 1.4
+       times larger.
+   * - Before placement 888 pins of the accumulator (13 in each of its 68
+       lanes) exceed the 320 ps slew limit at 878.7 ps.
+     - They are driven by the per-lane control registers, and the netlist
+       is not buffered before placement. Setup slack is 1,186.0 ps with no
+       endpoint within 10% of the period.
+   * - The gate-level test of the top is a single test at the smallest
+       parameter set, the adaptation engine stays idle in it, and the whole
+       netlist is simulated only as a copy with its combinational cells
+       written as assignments.
+     - Icarus needed about 11 GB to compile the netlist with a vendor model
+       instance for every cell (on the release before) and stopped at the
+       8 GiB limit, because the cost lies in each cell instance and net.
+       ``make gate`` therefore compiles a copy in which every combinational
+       cell is the shortest expression that matches its vendor model on
+       every input of 0, 1 and X (6.5 GB for the 1,456,982 cells), and the
+       same target checks each expression against the vendor model. The
+       engine's cells are simulated out of reset and idle, not while the
+       engine learns. ``make gate-engine-rtl`` covers the other cells with
+       the vendor models themselves, on the commit before the register
+       file's last change. The RTL run leaves DAC data unknown from cycle
+       1,073, because an idle CFR generator multiplies its unreset excess
+       register by a zero tap, and the second run of ``make gate-rtl`` with
+       those registers known finds every valid DAC sample known.
