@@ -29,7 +29,7 @@ severity, the fix now in the design, and the test or run that covers it.
        flip of that antenna is in flight. A pulse bank is writable only
        when neither the active group nor the stage's working copy selects
        it and no generator reads it.
-     - ``test_path_dr.py::test_dr1_bank_writes_refused_in_flight``, ``test_dir_commit.py::test_dir_bank_writes_refused_in_flight``, bank refusals in ``test_unit_cfr.py::test_bank_swap_and_bus`` and ``test_unit_dpd.py::test_dpd``, the ``pulse``, ``lut`` and ``lut_write`` tasks of ``own.sby`` in ``make formal`` (every cycle, one antenna). The bus writes hold the write channel busy through the flight, at 14 points or about 16 beats in 38 cycles, not in literally every cycle.
+     - ``test_path_dr.py::test_dr1_bank_writes_refused_in_flight``, ``test_dir_commit.py::test_dir_bank_writes_refused_in_flight``, bank refusals in ``test_unit_cfr.py::test_bank_swap_and_bus`` and ``test_unit_dpd.py::test_dpd``, the ``pulse``, ``lut`` and ``lut_write`` tasks of ``own.sby`` in ``make formal`` (every cycle, one antenna). In simulation the writes meet the flight often but not in every cycle: ``test_dr1_bank_writes_refused_in_flight`` writes each bank once at 14 depths of the flight with the DAC held, and ``test_dir_bank_writes_refused_in_flight`` keeps refused bursts going while the token is moved through the path 64 samples at a time.
    * - DR-2
      - A flip lands shortly after a symbol start. The capture starts on that
        symbol, records the new bank and epoch, and then stores samples that
@@ -49,7 +49,7 @@ severity, the fix now in the design, and the test or run that covers it.
        its flip passes the actuator or is refused (see DR-18 for where the
        claim is kept). Engine flips carry the expected epoch and bank and
        are refused at landing when either has changed.
-     - ``test_unit_commit.py::test_commit_engine`` (engine flip refusals on epoch and bank changes), ``test_unit_adapt.py::test_adapt_claim`` (claim held until the flip lands and the actuator shows the bank, or the flip is refused), ``test_unit_builder.py::test_builder_claim``, ``test_loop_dr.py::test_dr3_claim_through_flip``
+     - ``test_unit_commit.py::test_commit_engine`` (engine flip refusals on epoch and bank changes), ``test_unit_adapt.py::test_adapt_claim`` (claim held until the flip lands and the actuator shows the bank, or the flip is refused), ``test_unit_builder.py::test_builder_claim`` (the builder's own part of the claim, up to its flip request), ``test_loop_dr.py::test_dr3_claim_through_flip``
    * - DR-4
      - A path soft reset while a commit is in flight either leaves the
        engine waiting for a token that never comes, or leaves working
@@ -59,7 +59,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - The path reset keeps the active group, clears pending and in-flight
        state, increments the epoch, and the first sample after release
        carries a forced token and flip that reload every working copy.
-     - ``test_path_dr.py::test_dr4_soft_reset_in_flight`` (seven phases), ``test_path_reset_placed.py::test_path_reset_in_evaluation`` and ``test_path_reset_placed.py::test_path_reset_on_flip`` (reset placed in the evaluation phase and one cycle before, on and after the flip request), ``test_eng_coef_status.py::test_coef_region_after_abort`` (engine and path reset on every cycle of the coefficient writes), ``test_dir_reset.py::test_dir_reset_during_commit`` (four phases), ``test_unit_commit.py::test_commit_engine``, ``test_eng_abort.py::test_abort_phases`` (path soft reset in alignment and accumulation), ``test_loop_dr.py::test_dr4_path_reset_mid_iteration``
+     - ``test_path_dr.py::test_dr4_soft_reset_in_flight`` (seven phases), ``test_path_reset_placed.py::test_path_reset_in_evaluation`` and ``test_path_reset_placed.py::test_path_reset_on_flip`` (reset placed in the evaluation phase and one cycle before, on and after the flip request), ``test_eng_coef_status.py::test_coef_region_after_abort`` (path reset on every cycle of the coefficient writes, engine reset at their edges and middle), ``test_dir_reset.py::test_dir_reset_during_commit`` (four phases), ``test_unit_commit.py::test_commit_engine``, ``test_eng_abort.py::test_abort_phases`` (path soft reset in alignment and accumulation), ``test_loop_dr.py::test_dr4_path_reset_mid_iteration``
    * - DR-5
      - A tag is armed and the timing unit then steps the time count past
        it or back to zero. The commit lands mid-symbol without a flag, or
@@ -84,7 +84,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - The LUT banks belong to software while adaptation is disabled and
        to the engine while it is enabled. The other writer gets SLVERR or
        is not started.
-     - SLVERR on LUT writes while the engine owns the banks in ``test_ctrl_axi.py::test_window`` (``ctrl_lut_owner``), builder writes refused unless the engine owns the banks in ``test_unit_builder.py::test_builder_real_port`` and ``hdfe_lut_builder_check``, adaptation disabled in mid-run in ``test_eng_abort.py::test_abort_phases`` and ``test_loop_dr.py::test_dr7_tables_during_processing``
+     - SLVERR on LUT writes while the engine owns the banks in ``test_ctrl_axi.py::test_window`` (``ctrl_lut_owner``), bus writes refused while the engine owns the banks and builds in ``test_unit_builder.py::test_builder_real_port``, builder writes refused unless the engine owns the banks in ``hdfe_lut_builder_check``, adaptation disabled in mid-run in ``test_eng_abort.py::test_abort_phases`` and ``test_loop_dr.py::test_dr7_tables_during_processing``
    * - DR-8
      - Fifteen 8 x 8 accumulator tiles waste lanes on the diagonal and need
        about 247,000 cycles against about 210,000 allowed.
@@ -127,7 +127,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - high
      - The engine becomes owner only when no software commit carrying a
        flip is pending or in flight.
-     - ``test_ctrl_commit.py::test_commit``, ``test_unit_commit.py::test_commit_engine``, ``hdfe_commit_check``, the ``prove`` task of ``commit.sby`` in ``make formal`` (owner changes)
+     - ``test_ctrl_commit.py::test_commit`` (``ctrl_adapt_owner``, adaptation enabled while a flip commit is pending and in flight), ``test_unit_commit.py::test_commit_engine``, ``hdfe_commit_check``, the ``prove`` task of ``commit.sby`` in ``make formal`` (owner changes)
    * - DR-13
      - A pending software commit blocks a rollback flip, and when it lands
        it changes the epoch so that the rollback is refused as stale and the

@@ -291,8 +291,9 @@ beats after a reset carry zeros.
 
 Every sample carries a start-of-symbol bit (from ``tuser``), a
 start-of-slot bit (set on the first start of symbol accepted at or after a
-``slot_strobe``) and two token bits down the whole path. On the 737.28
-Msps side these ride on the earlier sample of a pair.
+``slot_strobe``) and three token bits (token, flip and forced token) down
+the whole path. On the 737.28 Msps side these ride on the earlier sample
+of a pair.
 
 Registers
 ---------
@@ -826,6 +827,9 @@ antenna whose input stops or whose DAC holds ``tready`` low is therefore
 skipped, and a capture that waits for it is given up, until its samples
 flow again (see the observation chapter for the exact cycles).
 
+``OBS_STATUS`` bit 1 is set when a capture finishes and cleared when a
+capture starts or the bus writes the capture buffer.
+
 ``OBS_STATUS`` bit 6 is set when any antenna loses a slot label, in the
 same edge as ``IRQ_STATUS`` bit 30. It is cleared by the hardware reset
 and by writing one to ``OBS_CTRL`` bit 3. A loss in the cycle of that
@@ -1159,7 +1163,74 @@ bit, ``_LSB`` for the lowest bit of a field and ``_W`` for its width.
      - AXI4 response codes, the burst type and the beat size served
 
 The other definitions in the header are widths and constants of the
-design and are not part of the register map.
+design. They are not part of the register map, and their values are given
+in the chapters named with them. Some of them also fall under a prefix
+above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - prefix
+     - contents
+   * - ``HDFE_SAMPLE_W``, ``HDFE_CPLX_W``, ``HDFE_DAC_W``, ``HDFE_OBS_W``,
+       ``HDFE_TIME_W``
+     - widths of one sample part, a complex sample, a DAC or observation
+       beat and the time count (`Sample formats`_, `Ports`_)
+   * - ``HDFE_APB_``, ``HDFE_AXI_ADDR_W``, ``HDFE_AXI_DATA_W``,
+       ``HDFE_AXI_STRB_W``
+     - widths of the bus ports (`Ports`_)
+   * - ``HDFE_SB_``
+     - the sideband bits of a sample (start of symbol, start of slot,
+       token, flip and forced token) and their number
+       (``doc/architecture.rst``)
+   * - ``HDFE_TGT_ADDR_W``, ``HDFE_CAP_WORDS``, ``HDFE_PULSE_WORDS``,
+       ``HDFE_LUT_WORDS``
+     - word index width of a window target port, and the 128-bit words of
+       the capture buffer, of the pulse banks of one antenna and of the LUT
+       banks of one antenna (`Memory window`_)
+   * - ``HDFE_CAP_SAMPLES``, ``HDFE_CAP_MACRO_``, ``HDFE_CAP_RD_W``
+     - samples of each capture signal, words and width of a capture buffer
+       macro, and the word address width of one signal on the engine's read
+       port (``doc/observation.rst``)
+   * - ``HDFE_CFR_GENS``, ``HDFE_PULSE_TAPS``, ``HDFE_PULSE_CENTRE``,
+       ``HDFE_PULSE_MEM_WORDS``
+     - generators of a CFR stage, taps of a pulse, its centre tap and the
+       words of a pulse memory macro in use (``doc/cfr.rst``)
+   * - ``HDFE_LUT_ENTRIES``, ``HDFE_LUT_INDEX_W``, ``HDFE_LUT_FRAC_W``,
+       ``HDFE_DPD_WINDOW``, ``HDFE_DPD_CENTRE``, ``HDFE_DELAY_PAIR_W``
+     - entries of a LUT, entry and fraction bits of the LUT index, the
+       delay window and its centre tap, and the bits of one (m, e) delay
+       pair (``doc/datapath.rst``)
+   * - ``HDFE_POWER_W``, ``HDFE_POWER_SUM_W``, ``HDFE_METER_SNAP_W``,
+       ``HDFE_OVP_SHUT_DELAY``, ``HDFE_OVP_SHUT_STEP``
+     - widths of a sample power, of the window sum and of the meter
+       snapshot, and the delay and gain step of the shutdown ramp
+       (``doc/datapath.rst``)
+   * - ``HDFE_GRP_WORDS``, ``HDFE_GRP_W``, ``HDFE_GRP_MAPPED``,
+       ``HDFE_GRP_PROT_MAPPED``, ``HDFE_ANT_COUNTERS``,
+       ``HDFE_ADAPT_STAT_REGS``, ``HDFE_CCDF_BINS``, ``HDFE_DL_SLOTS``,
+       ``HDFE_SYMBOLS_PER_SLOT``, ``HDFE_TAG_LEAD``, ``HDFE_OBS_TAP_IDLE``
+     - counts of this chapter: settings group words with the reserved ones
+       and the group width, group words without and with the protection
+       settings, path counters, adaptation status registers, CCDF counters,
+       downlink pattern slots, symbols a slot, the tag lead and the idle
+       limit of the observation schedule
+   * - ``HDFE_FP_``, ``HDFE_Z_``, ``HDFE_STREAM_``, ``HDFE_LAG_SPAN``,
+       ``HDFE_CORR_SAMPLES``, ``HDFE_EV_``
+     - FP32 width and the adder and multiplier latencies, width and
+       fraction bits of the normalized stream sample z, samples of the
+       engine stream and its first u sample, the lag span and correlation
+       length of the alignment, and the engine events in the order of
+       ``IRQ_STATUS`` bits 26 to 29 (``doc/adaptation.rst``,
+       ``doc/alignment.rst``, ``doc/solver.rst``)
+   * - ``HDFE_NE_``
+     - widths of the accumulator (``doc/accumulator.rst``)
+   * - ``HDFE_ALIGN_``
+     - widths, operation codes and constants of the alignment unit
+       (``doc/alignment.rst``)
+   * - ``HDFE_LUT_POWERS``, ``HDFE_LUT_FRAC``, ``HDFE_LUT_TABLE_WORDS``
+     - powers, entry fraction bits and bus words of one table of the LUT
+       builder (``doc/adaptation.rst``)
 
 Commits
 -------
@@ -1751,6 +1822,9 @@ Where requests meet
    * - path soft reset, owner change or a commit without a flip while the
        LUT port holds a write that passed both checks
      - the write completes with OKAY
+   * - bus read of a LUT bank word that the LUT builder writes
+     - the order is free, per 32-bit entry: the read returns the old or the
+       new entry
    * - bus write to a LUT bank of an antenna whose engine flip waits for
        samples (bank claim held)
      - refused (SLVERR), because the engine owns the banks
@@ -1837,6 +1911,35 @@ Where requests meet
        from before the run, which writes nothing before its accumulation.
        Every beat taken while ``ENG_STATUS`` bit 0 is set is refused
        (SLVERR)
+   * - bus write to the capture buffer meeting the start of a capture
+     - a write beat is refused (SLVERR) if the buffer takes it in the start
+       cycle c of a capture or in a cycle in which ``OBS_STATUS`` bit 0 or
+       ``ENG_STATUS`` bit 0 is set. A beat taken in any other cycle is
+       written, and no capture starts in the two cycles after the buffer
+       takes it, so a downlink symbol start in those cycles is passed over.
+       The write clears ``OBS_STATUS`` bit 1
+   * - ``OBS_CTRL``, ``OBS_ANT_CTRL``, ``OBS_SETTLE``, ``DL_PATTERN`` or
+       ``TDD_T0`` written while a capture runs
+     - the capture runs on with the coarse delay of its start cycle.
+       Clearing continuous mode or the antenna's enable bit does not stop
+       it, and hold acts when it finishes. ``OBS_SETTLE`` is taken at each
+       pick and a ``DL_PATTERN`` word in the cycle before each symbol start
+       at the tap, so a later symbol start of the capture that the new
+       pattern makes not downlink discards it with reason 5. ``TDD_T0``
+       acts only until the slot counter is aligned (see the observation
+       chapter)
+   * - ``CAP_TAG``, ``CAP_TIME_LO`` and ``CAP_TIME_HI`` read while
+       captures finish
+     - the three registers and ``CAP_DONE`` change in the same clock edge
+       when a capture finishes, so reads on both sides of a finish return
+       parts of two tags. Software that needs one tag sets ``OBS_CTRL``
+       bit 2 (hold) and waits for ``OBS_STATUS`` bit 1 before it reads them
    * - read beat and write beat waiting for the same memory in one cycle
      - the memory takes one of them, and the channels take turns at its
        pace (see `Memory window`_)
+   * - ``rst_n`` asserted while AXI bursts are in progress
+     - every burst of both channels ends without a response, and a beat
+       that the reset meets may be written in full, in part or not at all.
+       No AXI handshake is taken while ``rst_n`` is low, so the master must
+       be reset with the block, as AXI4 requires. An address presented in
+       the first cycle after the reset is taken

@@ -159,9 +159,11 @@ the unit against a calculation written from its document.
      - ``dv/tests/test_unit_adapt.py``: the controller with stand-ins for
        the datapath units (start rules, every abort cause, bus refusals,
        the matrix window, cycle counts), with real commit engines
-       against an independent model of the iteration rules, and the run
-       settings written during a run and between its end and its rollback
-       landing, which act only from the next run
+       against an independent model of the iteration rules, the bank claim
+       of a waiting flip, which holds up only its own antenna, through
+       refusals and engine and path resets, and the run settings written
+       during a run and between its end and its rollback landing, which act
+       only from the next run
    * - register file
      - ``dv/tests/test_unit_regs.py``: every word address of the APB space
        read and written with full, random and zero strobes, and written
@@ -188,13 +190,17 @@ the unit against a calculation written from its document.
        reset values, stored bits, field positions and codes. The AXI
        response and burst codes are compared with their AXI4 encodings. The phase, iteration, halt and refusal tables of
        ``doc/adaptation.rst`` and ``doc/solver.rst`` must give the same
-       codes as the status code table. Every name of the prefix table must
+       codes as the status code table. Every name of the prefix tables must
        exist in the header, and every compared define must fall under the
-       prefix table or the register naming rule, except the design widths
+       prefix tables or the register naming rule, except the design widths
        and counts that the test lists. A table of ``doc/interface.rst``
        that the test neither compares nor lists as holding no define
        fails, and so does a register-map define that is not compared,
-       except the design constants the test lists
+       except the design constants the test lists. The test does not read
+       the RTL. The access column, port directions, the widths of ports
+       without a define and most values of the second prefix table are not
+       compared, and a port that has no width define can be missing from
+       the port table without a failure
 
 Top-level tests
 ---------------
@@ -519,12 +525,15 @@ below, three at a time, and fails when a task ends in any way other than
 the one listed, including an error, an undecided proof or its 600 s
 limit. The harnesses are read with the slang frontend of Yosys and proved
 with smtbmc and yices by k-induction or, for the LUT builder, with abc pdr,
-so every pass is unbounded. The induction depth or engine and the run time
-of each task are given in the table.
+so every pass is unbounded. The tasks are ``prove`` and ``cover`` of
+``dv/formal/commit/commit.sby``, ``pulse``, ``lut``, ``lut_write`` and
+``cover`` of ``dv/formal/own/own.sby``, and ``ready``, ``release`` and
+``cover`` of ``dv/formal/builder/builder.sby``. The induction depth or
+engine and the run time of each proof task are given in the table.
 Lemmas over the commit engine's registers (the ``inv_`` assertions of the
 harness) close the induction and are proved with the properties.
 
-The commit engine task holds one ``hdfe_commit_engine`` and a model of its
+The commit engine tasks hold one ``hdfe_commit_engine`` and a model of its
 surroundings. The hardware reset is applied in the first cycle only. The
 rules of the register file are assumed: no request with ``MODE`` 3, no
 request together with a cancel and no flip request while the engine owns
@@ -570,18 +579,18 @@ datapath chapter).
      - bound checker assertion
    * - a landing, a flip and an engine flip need an accepted sample
        (``land_on_accept``)
-     - commit, 6, 4 s
+     - ``prove``, 6, 4 s
      - ``land_needs_accept``, ``rule_eng_on_accept``
    * - the active copy is taken exactly with the token, the token carries
        the flip of its request, and a request lands at most once
        (``copy_with_token``, ``token_carries_flip``, ``land_once``)
-     - commit
+     - ``prove``
      - ``rule_copy_with_token``, ``rule_token_carries_flip``,
        ``rule_land_once``
    * - the epoch steps by one on a landing, an engine flip or a path reset
        and holds otherwise, and the bank toggles exactly on a flip
        (``epoch_counts``, ``bank_on_flip_only``)
-     - commit
+     - ``prove``
      - ``epoch_steps``, ``epoch_holds``, ``bank_toggles_on_flip``,
        ``bank_holds``
    * - a tag lands only at or after its time with no jump since it was
@@ -591,7 +600,7 @@ datapath chapter).
        rejection never lands (``tag_lands_due``, ``tag_lead_rejected``,
        ``tag_lead_armed``, ``tag_jump_rejected``, ``reject_not_landed``,
        ``reject_only_tag``)
-     - commit
+     - ``prove``
      - ``rule_tag_lands_due``, ``rule_tag_lead_rejected``,
        ``rule_tag_lead_armed``, ``rule_tag_jump_rejected``,
        ``reject_never_lands``, ``rule_reject_only_tag``
@@ -601,7 +610,7 @@ datapath chapter).
        nothing (``pending_or_flight``, ``eng_pending_or_flight``,
        ``busy_bits``, ``flight_tracks_token``, ``eng_flight_tracks_flip``,
        ``path_no_overflow``, ``busy_keeps_request``)
-     - commit
+     - ``prove``
      - ``rule_pending_or_flight``, ``rule_eng_pending_or_flight``,
        ``rule_busy_bits``, ``rule_flight_tracks_token``,
        ``rule_eng_flight_tracks_flip``, ``rule_path_no_overflow``,
@@ -611,12 +620,12 @@ datapath chapter).
        (mode 1), or the first sample accepted at or after the tag (mode
        0), unless the path is in reset or the forced token is in flight
        (``sw_lands_when_due``)
-     - commit
+     - ``prove``
      - ``rule_sw_lands_when_due``
    * - nothing lands while the forced token is in flight, and a tag that
        comes due then is rejected (``nothing_behind_forced``,
        ``tag_behind_forced_rejected``)
-     - commit
+     - ``prove``
      - ``no_landing_behind_forced``, ``rule_nothing_behind_forced``,
        ``rule_tag_behind_forced_rejected``
    * - an engine flip lands only with the epoch and bank it carries,
@@ -625,7 +634,7 @@ datapath chapter).
        sample, and every pending flip is answered at an accepted sample
        (``eng_done_matches``, ``eng_waits_for_lut``,
        ``eng_stale_refused``, ``eng_answered``, ``eng_needs_owner``)
-     - commit
+     - ``prove``
      - ``rule_eng_done_matches``, ``no_engine_flip_while_lut_writes``,
        ``rule_eng_stale_refused``, ``engine_flip_answered``,
        ``engine_pending_needs_owner``
@@ -637,7 +646,7 @@ datapath chapter).
        (``owner_grab_rule``, ``owner_grab_taken``, ``owner_release_rule``,
        ``owner_release_taken``, ``owner_release_refuses``,
        ``owner_excludes_sw_flip``)
-     - commit
+     - ``prove``
      - ``rule_owner_grab``, ``rule_owner_release``,
        ``rule_owner_release_refuses``, ``owner_excludes_sw_flip``
    * - a pulse bank is written only when neither the active group nor the
@@ -1209,4 +1218,6 @@ are simulated with the vendor models themselves. ``make gate-units``
 takes the synthesized netlists of the layouts in ``GATE_UNIT_LAYOUTS``
 out of reset from X and fails when an output stays unknown, except the
 payloads without reset that the Makefile lists, each qualified by a valid
-or start output.
+or start output. ``dv/gate/unit_reset_tb.py`` writes the testbench of each
+unit, which holds every input at zero and every ``*rst_n`` port low for 16
+cycles and checks the outputs in the 32 cycles after the reset.
