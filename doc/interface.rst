@@ -403,9 +403,10 @@ Global registers
        or the request was malformed
      - ``HDFE_IRQ_REFUSE_LSB``
    * - 11:8
-     - flip refused (software flip bit while the engine owns the banks, an
-       engine flip refused at once or at landing, or a pending engine flip
-       dropped by a path soft reset or an owner change)
+     - flip refused (software flip bit while the engine owns the banks or
+       the LUT port holds a write, an engine flip refused at once or at
+       landing, or a pending engine flip dropped by a path soft reset or an
+       owner change)
      - ``HDFE_IRQ_FLIPREF_LSB``
    * - 15:12
      - commit landed
@@ -512,7 +513,8 @@ Antenna a's block starts at 0x1000 + 0x400 a.
    * - 0x124
      - ``GAP_COUNT``
      - RO
-     - cycles after the first accepted sample with the input buffer empty
+     - cycles after the first accepted sample with the input buffer empty,
+       not counting the cycles of a path reset
    * - 0x128
      - ``CFR1_MISS``
      - RO
