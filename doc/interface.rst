@@ -91,7 +91,8 @@ protection, QoS, region or user signals.
    * - ``s_axis_obs_tvalid``, ``s_axis_obs_tready``
      - in, out
      - 1
-     - observation handshake
+     - observation handshake, ``tready`` low in a hardware or engine reset
+       and in the cycle after it and high otherwise
    * - ``obs_ant_sel``
      - out
      - 2
