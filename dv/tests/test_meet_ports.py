@@ -474,3 +474,156 @@ def test_overpower_fire_meets_clear(sim, offset):
     wanted = int(offset == 0)
     assert (fault, irq) == (wanted, 1), f"clear {offset} cycles after the fire: fault {fault}, IRQ bit {irq}, " \
                                         f"fault {wanted} and IRQ bit 1 expected"
+
+
+# single-shot requests around the last cycle of a capture
+
+REG_OBS_CTRL = 0x0400
+REG_OBS_SETTLE = 0x0404
+REG_OBS_STATUS = 0x0408
+REG_CAP_TIME_LO = 0x0410
+REG_CAP_DONE = 0x041C
+REG_CAP_DISCARDS = 0x0420
+REG_TDD_CTRL = 0x0424
+REG_TDD_T0_LO = 0x0428
+REG_DL_PATTERN = 0x0500
+ANT_OBS_CTRL = 0x118
+OBS_SINGLE = 1 << 1
+OBS_LOST_CLEAR = 1 << 3
+STATUS_LOST = 1 << 6
+IRQ_LABEL_LOST = 30
+CAP_BEATS = 8192
+SYMBOL = 1024
+
+
+def capture_prefix(script, folder):
+    """Unmuted antenna 0, every symbol downlink, then one single-shot request and a mark."""
+    rng = np.random.default_rng(81)
+    (folder / "obs.txt").write_text("".join(f"{int(beat):016x}\n" for beat in rng.integers(0, 1 << 63, 256)))
+    script.op("wait_acc 0 600")
+    script.write(regs.shadow_reg(0, regs.OUT_CTRL), 0)
+    script.write(regs.ant_reg(0, regs.ANT_COMMIT_CTRL), REQUEST)
+    script.write(REG_TDD_CTRL, 1)
+    script.write(REG_DL_PATTERN, 0x3FFF)
+    script.write(REG_TDD_T0_LO, 0)
+    script.write(REG_OBS_SETTLE, 16)
+    script.write(regs.ant_reg(0, ANT_OBS_CTRL), 1)
+    script.op(f"slot_sync 0 {14 * SYMBOL} 4 {3 * SYMBOL}")
+    script.op("wait_acc 0 6000")
+    script.write(REG_OBS_CTRL, OBS_SINGLE)
+    script.op("mark request")
+    return [f"+OBS={folder / 'obs.txt'}", "+OBSLOOP", "+RUN=1", f"+SYMLEN={SYMBOL}"]
+
+
+def test_single_shot_at_capture_end(sim):
+    """A single-shot write two cycles before, one cycle before and in the last cycle L of a capture.
+
+    L is the last cycle in which OBS_STATUS bit 0 reads one, c + D + 8192
+    with c the cycle whose time count CAP_TIME records, and bit 1 reads one
+    from L + 1. The request is taken in the cycle after its write, so only
+    the first write is cleared by the capture, and the other two ask for a
+    second capture.
+    """
+    folder = sim.folder / "files"
+    folder.mkdir(parents=True, exist_ok=True)
+    probe = Script()
+    plusargs = capture_prefix(probe, folder)
+    probe.op(f"apb_poll 0x{REG_CAP_DONE:04x} 1 0xffffffff 30000")
+    probe.log("start", REG_CAP_TIME_LO)
+    result = sim.run(script=probe.lines, plusargs=plusargs, dac=False, outdir=sim.folder / "probe")
+    assert result.passed, result.summary()
+    start = logged(result, probe)["start"]
+    mark = next(event for event in result.events("mark") if event.fields[0] == "request")
+    last = start + CAP_BEATS
+    assert last - mark.time > 100, "the capture ends too soon after the request to place a write"
+
+    # OBS_STATUS bits 1:0 in L, then a write and a read three cycles after it in each run
+    problems = []
+    script = Script()
+    capture_prefix(script, folder)
+    script.op(f"wait {last - (mark.time & 0xFFFFFFFF) - 2}")
+    script.log("last", REG_OBS_STATUS)
+    result = sim.run(script=script.lines, plusargs=plusargs, dac=False, outdir=sim.folder / "status")
+    assert result.passed, result.summary()
+    read = result.events("apb_r")[-1]
+    if (read.time & 0xFFFFFFFF) - 1 != last:
+        problems.append(f"OBS_STATUS read at time 0x{read.time - 1:x}, placement failed")
+    elif logged(result, script)["last"] & 0x3 != 0x1:
+        problems.append(f"OBS_STATUS bits 1:0 read {logged(result, script)['last'] & 0x3:#x} in L, 0x1 expected")
+    for offset, second in ((-2, False), (-1, True), (0, True)):
+        script = Script()
+        capture_prefix(script, folder)
+        script.op(f"wait {(last + offset) - (mark.time & 0xFFFFFFFF) - 2}")
+        script.op("mark placed")
+        script.write(REG_OBS_CTRL, OBS_SINGLE)
+        script.log("after", REG_OBS_STATUS)
+        script.op("wait 12000")
+        for label, address in (("done", REG_CAP_DONE), ("discards", REG_CAP_DISCARDS), ("status", REG_OBS_STATUS),
+                               ("start", REG_CAP_TIME_LO)):
+            script.log(label, address)
+        result = sim.run(script=script.lines, plusargs=plusargs, dac=False, outdir=sim.folder / f"last{offset}")
+        assert result.passed, result.summary()
+        values = logged(result, script)
+        placed = next(event for event in result.events("mark") if event.fields[0] == "placed")
+        write = next(event for event in result.events("apb_w") if event.cycle > placed.cycle)
+        name = f"single shot written in L{offset:+d}"
+        if (write.time & 0xFFFFFFFF) != last + offset:
+            problems.append(f"{name}: written at time 0x{write.time:x}, placement failed")
+            continue
+        if values["after"] & 0x3 != 0x2:
+            problems.append(f"{name}: OBS_STATUS bits 1:0 read {values['after'] & 0x3:#x} in L{offset + 3:+d}, "
+                            f"0x2 expected")
+        done = values["done"]
+        if done != 1 + int(second):
+            problems.append(f"{name}: CAP_DONE {done}, {1 + int(second)} expected "
+                            f"(CAP_DISCARDS {values['discards']}, OBS_STATUS 0x{values['status']:x})")
+        elif not second and values["start"] != start:
+            problems.append(f"{name}: CAP_TIME_LO 0x{values['start']:x}, the first capture 0x{start:x} expected")
+    assert not problems, "\n".join(problems)
+
+
+# a slot label lost in the cycle of the OBS_CTRL bit 3 clear
+
+LABEL_SYMBOL = 64
+FIRST_SLOT = 1024
+
+
+def test_label_loss_meets_clear(sim):
+    """Strobes at every symbol from sample FIRST_SLOT on fill the label queue, so the fifth start of slot is lost.
+
+    Accepted in cycle t, it enters the queue in t + 2 and the loss event
+    sets OBS_STATUS bit 6 at the end of t + 3. A clear in t + 2 or t + 3
+    leaves the bit set, one in t + 4 clears it.
+    """
+    fifth = FIRST_SLOT + 4 * LABEL_SYMBOL
+    problems = []
+    offsets = []
+    for count in (fifth, fifth + 1, fifth + 2):
+        script = Script()
+        script.write(regs.ant_reg(0, ANT_OBS_CTRL), 1)
+        script.op(f"wait_acc 0 {FIRST_SLOT - 24}")
+        script.op(f"slot_sync 0 {LABEL_SYMBOL} 4 {FIRST_SLOT}")
+        script.op(f"wait_acc 0 {count}")
+        script.op("mark clear")
+        script.write(REG_OBS_CTRL, OBS_LOST_CLEAR)
+        script.op("wait 10")
+        script.log("status", REG_OBS_STATUS)
+        script.log("irq", regs.REG_IRQ_STATUS)
+        result = sim.run(script=script.lines, plusargs=["+RUN=1", f"+SYMLEN={LABEL_SYMBOL}"], acc=[0], dac=False,
+                         outdir=sim.folder / f"clear{count}")
+        assert result.passed, result.summary()
+        values = logged(result, script)
+        accepted = dict(result.accepted(0))
+        mark = next(event for event in result.events("mark") if event.fields[0] == "clear")
+        write = next(event for event in result.events("apb_w") if event.cycle > mark.cycle)
+        offset = write.time - accepted[fifth]
+        offsets.append(offset)
+        if not (values["irq"] >> IRQ_LABEL_LOST) & 1:
+            problems.append(f"clear at t{offset:+d}: no label was lost (IRQ_STATUS 0x{values['irq']:08x})")
+            continue
+        wanted = int(offset <= 3)
+        seen = int(bool(values["status"] & STATUS_LOST))
+        if seen != wanted:
+            problems.append(f"clear at t{offset:+d}: OBS_STATUS bit 6 reads {seen}, {wanted} expected")
+    assert 3 in offsets and 4 in offsets, f"clears placed at t{offsets}"
+    assert not problems, "\n".join(problems)
