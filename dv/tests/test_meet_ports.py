@@ -1,5 +1,3 @@
-"""Requests that meet a commit's exit or landing, an owner change, a meter window end or an overpower fire."""
-
 import re
 
 import numpy as np
@@ -131,6 +129,18 @@ def test_exit_cycle_refusals(sim):
                 script.log(f"value {number}", addresses[kind])
             rounds.append((kind, offset, relative, value, accepted))
             accepted += samples
+
+    # COMMIT_STATUS read in X and in X + 1
+    flights = []
+    for relative in (0, 1):
+        script.write(addresses["request"], REQUEST)
+        script.op(f"step {ant} 520")
+        script.op(f"wait_dac {ant} {accepted + LATENCY - 3 + relative}")
+        script.log(f"flight {relative}", status)
+        script.op(f"wait_acc {ant} {accepted + 520}")
+        script.idle(ant)
+        flights.append((relative, accepted))
+        accepted += 520
     script.log("status end", status)
     result = sim.run(script=script.lines, plusargs=["+RUN=0"], dac=False)
     placed = placed_writes(result)
@@ -164,6 +174,15 @@ def test_exit_cycle_refusals(sim):
             if values[f"value {number}"] != wanted:
                 problems.append(f"{name}: reads 0x{values[f'value {number}']:08x}, 0x{wanted:08x} expected")
             previous[kind] = wanted
+    reads = {label: event for label, event in zip(script.labels, result.events("apb_r"))}
+    for relative, first in flights:
+        event = reads[f"flight {relative}"]
+        if event.dac[ant] != first + LATENCY + 1 + relative:
+            problems.append(f"COMMIT_STATUS read in X{event.dac[ant] - first - LATENCY - 1:+d}, "
+                            f"X{relative:+d} placed")
+        elif (values[f"flight {relative}"] >> regs.STATUS_FLIGHT_BIT) & 1 != int(relative == 0):
+            problems.append(f"COMMIT_STATUS 0x{values[f'flight {relative}']:08x} in X{relative:+d}, flight bit "
+                            f"{int(relative == 0)} expected")
     assert not problems, "\n".join(problems)
 
 
@@ -357,7 +376,7 @@ def test_meter_meets(sim):
     lengths = [(0, regs.METER_LEN_DEFAULT)]
     ends = []
     start = regs.METER_LEN_DEFAULT
-    for length in (512, 1024, 512, 512):
+    for length in (512, 1024, 512, 512, 512):
         lengths.append((start, length))
         start += length
         ends.append(start // 2 - 1)
@@ -386,8 +405,14 @@ def test_meter_meets(sim):
     script.log("window 3 0", snapshot[0])
     script.write(meter_status, 0x3)
     script.log("cleared status", meter_status)
-    script.op(f"wait_dac {ant} {ends[3] + 12}")
+
+    # reads in the cycle a snapshot is taken and in the cycle after
+    script.op(f"wait_dac {ant} {ends[3]}")
+    script.log("window 4 taking", snapshot[1])
     log_snapshot("window 4")
+    script.write(meter_status, 1 << regs.METER_READY_BIT)
+    script.op(f"wait_dac {ant} {ends[4] + 1}")
+    script.log("window 5 taken", snapshot[1])
     result = sim.run(script=script.lines, plusargs=[f"+RUN={1 << ant:x}"], dac=[ant])
     assert result.passed, result.summary()
     values = logged(result, script)
@@ -399,7 +424,7 @@ def test_meter_meets(sim):
             problems.append(f"write placed on beat {beat} with {event.dac[ant]} beats presented, so not placed")
     power = hm.sample_power(*hm.beat_parts(result.dac_beats(ant)))
     windows = hm.meter_windows(power, lengths, [(0, [0] * regs.CCDF_BINS)])
-    assert len(windows) >= 5, f"{len(windows)} complete windows in the DAC log"
+    assert len(windows) >= 6, f"{len(windows)} complete windows in the DAC log"
     if not windows[2].power_sum:
         problems.append("the output stayed zero, so the snapshots cannot be told apart by power")
     expected_status = {"window 0": 0x1, "window 1": 0x1, "window 2": 0x1, "window 3": 0x3, "cleared": 0x0,
@@ -416,6 +441,22 @@ def test_meter_meets(sim):
     for label, wanted in (("window 1 0", 512), ("window 3 0", 1024)):
         if values[label] != wanted:
             problems.append(f"{label[:8]}: METER_WINDOW {values[label]}, {wanted} expected")
+
+    # a read that acts in the snapshot cycle E sees the snapshot before, one in E + 1 the new one
+    anchor = result.events("dac_at")[-1]
+    presented = anchor.time - int(anchor.fields[1])
+    reads = {label: event for label, event in zip(script.labels, result.events("apb_r"))}
+    sums = [window.power_sum & 0xFFFFFFFF for window in windows[:6]]
+    for label, window, delay, wanted, other in (("window 4 taking", 4, 0, 2, 4), ("window 5 taken", 5, 1, 5, 4)):
+        act = reads[label].time - 1
+        end = presented + ends[window - 1] + 2
+        if act != end + delay:
+            problems.append(f"{label}: POWER_SUM_LO read at E{act - end:+d}, E{delay:+d} placed")
+        elif sums[wanted] == sums[other]:
+            problems.append(f"{label}: windows {wanted} and {other} have the same POWER_SUM_LO")
+        elif values[label] != sums[wanted]:
+            problems.append(f"{label}: POWER_SUM_LO 0x{values[label]:08x} in E{delay:+d}, window {wanted} "
+                            f"(0x{sums[wanted]:08x}) expected")
     assert not problems, "\n".join(problems)
 
 
