@@ -529,6 +529,9 @@ REG_TDD_CTRL = 0x0424
 REG_TDD_T0_LO = 0x0428
 REG_DL_PATTERN = 0x0500
 ANT_OBS_CTRL = 0x118
+REG_ENG_CTRL = 0x0800
+REG_ENG_STATUS = 0x0840
+ENGINE_RESET = 1 << 8
 OBS_SINGLE = 1 << 1
 OBS_LOST_CLEAR = 1 << 3
 STATUS_LOST = 1 << 6
@@ -537,7 +540,7 @@ CAP_BEATS = 8192
 SYMBOL = 1024
 
 
-def capture_prefix(script, folder):
+def capture_prefix(script, folder, engine_mode=0):
     """Unmuted antenna 0, every symbol downlink, then one single-shot request and a mark."""
     rng = np.random.default_rng(81)
     (folder / "obs.txt").write_text("".join(f"{int(beat):016x}\n" for beat in rng.integers(0, 1 << 63, 256)))
@@ -549,6 +552,7 @@ def capture_prefix(script, folder):
     script.write(REG_TDD_T0_LO, 0)
     script.write(REG_OBS_SETTLE, 16)
     script.write(regs.ant_reg(0, ANT_OBS_CTRL), 1)
+    script.write(REG_ENG_CTRL, engine_mode)
     script.op(f"slot_sync 0 {14 * SYMBOL} 4 {3 * SYMBOL}")
     script.op("wait_acc 0 6000")
     script.write(REG_OBS_CTRL, OBS_SINGLE)
@@ -620,6 +624,72 @@ def test_single_shot_at_capture_end(sim):
                             f"(CAP_DISCARDS {values['discards']}, OBS_STATUS 0x{values['status']:x})")
         elif not second and values["start"] != start:
             problems.append(f"{name}: CAP_TIME_LO 0x{values['start']:x}, the first capture 0x{start:x} expected")
+    assert not problems, "\n".join(problems)
+
+
+# ENG_CTRL and COEF_MAP written around the start cycle of a run
+
+def test_run_start_meets_writes(sim):
+    """ENG_CTRL written in the cycle S - 1 and in the start cycle S of a run, COEF_MAP written in S and S + 1.
+
+    S is c + D + 8192, the cycle before ENG_STATUS bit 0 rises. Software
+    owns the banks, so only a matrix-only run starts. The run takes the mode
+    in S, so a write in S - 1 decides it and one in S does not. A COEF_MAP
+    write in S is taken, one in S + 1 meets the run and is refused. Every
+    run is ended by the engine soft reset once ENG_STATUS has been read.
+    """
+    folder = sim.folder / "files"
+    folder.mkdir(parents=True, exist_ok=True)
+    probe = Script()
+    plusargs = capture_prefix(probe, folder, engine_mode=1)
+    probe.op(f"apb_poll 0x{REG_CAP_DONE:04x} 1 0xffffffff 30000")
+    probe.log("start", REG_CAP_TIME_LO)
+    result = sim.run(script=probe.lines, plusargs=plusargs, dac=False, outdir=sim.folder / "probe")
+    assert result.passed, result.summary()
+    start = logged(result, probe)["start"]
+    mark = next(event for event in result.events("mark") if event.fields[0] == "request")
+    run_start = start + CAP_BEATS
+
+    coef = regs.ant_reg(0, REG_COEF_MAP)
+    cases = [
+        ("ENG_CTRL 1 to 0 in S - 1", 1, REG_ENG_CTRL, 0, -1, False, False),
+        ("ENG_CTRL 1 to 0 in S", 1, REG_ENG_CTRL, 0, 0, True, False),
+        ("ENG_CTRL 0 to 1 in S - 1", 0, REG_ENG_CTRL, 1, -1, True, False),
+        ("ENG_CTRL 0 to 1 in S", 0, REG_ENG_CTRL, 1, 0, False, False),
+        ("COEF_MAP0 in S", 1, coef, 0x3020_1001, 0, True, False),
+        ("COEF_MAP0 in S + 1", 1, coef, 0x3020_1002, 1, True, True),
+    ]
+    problems = []
+    for number, (name, mode, address, value, offset, running, refused) in enumerate(cases):
+        script = Script()
+        capture_prefix(script, folder, engine_mode=mode)
+        script.op(f"wait {(run_start + offset) - (mark.time & 0xFFFFFFFF) - 2}")
+        script.op("mark placed")
+        script.write(address, value)
+        script.log("engine", REG_ENG_STATUS)
+        script.log("coef", coef)
+        script.write(regs.REG_SOFT_RESET, ENGINE_RESET)
+        script.write(regs.REG_SOFT_RESET, 0)
+        script.log("start", REG_CAP_TIME_LO)
+        result = sim.run(script=script.lines, plusargs=plusargs, dac=False, outdir=sim.folder / f"case{number}")
+        marker = next((event for event in result.events("mark") if event.fields[0] == "placed"), None)
+        assert marker is not None, result.summary()
+        write = next(event for event in result.events("apb_w") if event.cycle > marker.cycle)
+        check_errors(result, [write])
+        values = logged(result, script)
+        if values["start"] != start or (write.time & 0xFFFFFFFF) != run_start + offset:
+            problems.append(f"{name}: capture at 0x{values['start']:x} and write at 0x{write.time:x}, "
+                            f"placement failed")
+            continue
+        if values["engine"] & 1 != int(running):
+            problems.append(f"{name}: ENG_STATUS 0x{values['engine']:08x} after the start, "
+                            f"{'a run' if running else 'no run'} expected")
+        if pslverr(write) != int(refused):
+            problems.append(f"{name}: pslverr {pslverr(write)}, {int(refused)} expected")
+        if address == coef:
+            wanted = COEF_MAP0_DEFAULT if refused else value
+            if values["coef"] != wanted:
+                problems.append(f"{name}: COEF_MAP0 0x{values['coef']:08x}, 0x{wanted:08x} expected")
     assert not problems, "\n".join(problems)
 
 
