@@ -396,6 +396,16 @@ Top-level tests
        ``rst_n``. An overpower fire one cycle before, in the first and in
        the second cycle of a path reset, with the fault, the interrupt bit
        and the output kept at zero until a clear and an unmute
+   * - ``test_meet_ports.py``
+     - directed cases of requests that meet, each placed on its cycle from
+       the DAC or event log: commit, flip and cancel writes in a token's
+       exit cycle, an owner change right after a flip leaves, a fault clear
+       in the landing cycle, a request written while the path is held in
+       reset, meter length, snapshot and W1C meetings, an overpower fire in
+       the cycle of a fault clear and around it, a single-shot request at a
+       capture's last cycles, ``COEF_MAP`` and ``ENG_CTRL`` written in a
+       run's start cycle and the cycle after, and a label loss in the cycle
+       that clears ``OBS_CTRL`` bit 3
 
 Directed transmit-path tests
 ----------------------------
