@@ -397,15 +397,18 @@ Top-level tests
        the second cycle of a path reset, with the fault, the interrupt bit
        and the output kept at zero until a clear and an unmute
    * - ``test_meet_ports.py``
-     - directed cases of requests that meet, each placed on its cycle from
-       the DAC or event log: commit, flip and cancel writes in a token's
-       exit cycle, an owner change right after a flip leaves, a fault clear
-       in the landing cycle, a request written while the path is held in
-       reset, meter length, snapshot and W1C meetings, an overpower fire in
-       the cycle of a fault clear and around it, a single-shot request at a
-       capture's last cycles, ``COEF_MAP`` and ``ENG_CTRL`` written in a
-       run's start cycle and the cycle after, and a label loss in the cycle
-       that clears ``OBS_CTRL`` bit 3
+     - directed meetings placed on their cycle from the DAC and event logs,
+       in both builds: request, shadow, tag and fault clear writes one
+       cycle before, in and after a token's exit cycle, a software flip
+       pending when ``ADAPT_CTRL`` hands the banks to the engine, a fault
+       clear while a tag commit is pending and from its landing cycle, a
+       request written while the path is held in reset, ``METER_LEN``
+       written in a window and in its start cycle and both W1C bits in the
+       cycle a window ends, a fault clear in the cycle of the last fire and
+       a cycle later, single-shot writes around a capture's last cycle,
+       ``ENG_CTRL`` written one cycle before and in a run's start cycle and
+       ``COEF_MAP`` in it and the cycle after, and a label loss meeting the
+       clear of ``OBS_STATUS`` bit 6
 
 Directed transmit-path tests
 ----------------------------
