@@ -408,7 +408,7 @@ Top-level tests
        a cycle later, single-shot writes around a capture's last cycle,
        ``ENG_CTRL`` written one cycle before and in a run's start cycle and
        ``COEF_MAP`` in it and the cycle after, and a label loss meeting the
-       clear of ``OBS_STATUS`` bit 6
+       ``OBS_CTRL`` bit 3 write that clears ``OBS_STATUS`` bit 6
 
 Directed transmit-path tests
 ----------------------------
