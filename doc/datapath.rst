@@ -362,32 +362,23 @@ word: word 128 b + 8 k + j / 8 holds entry j in bits 32 (j mod 8) + 31 to
 Bus port
 ~~~~~~~~
 
-The LUT target port follows the window port convention. The word index
-256 b + 16 k + j / 4 addresses four entries, entry j in bits
-32 (j mod 4) + 31 to 32 (j mod 4). The port takes one request at a time and
-answers every request once, in order.
+``hdfe_dpd_lut_port`` serves the memory window and the LUT builder, one
+request at a time, and answers every request once, in order, on the
+response signals of the requester that made it. Both requesters use the
+word index 256 b + 16 k + j / 4, which addresses four entries, entry j in
+bits 32 (j mod 4) + 31 to 32 (j mod 4). Builder writes enable all four
+entries. The refusal rules, the two checks of a write, the turn between
+the two requesters and the meetings with flips are specified in the
+Memory window section of ``doc/interface.rst``, and the builder side in
+``doc/adaptation.rst``.
 
-.. list-table::
-   :header-rows: 1
-
-   * - access
-     - refused (``rsp_err``) when
-   * - read
-     - the path is in reset, or k is not below ``NUM_LUT``
-   * - write
-     - the path is in reset, k is not below ``NUM_LUT``, ``eng_owner`` or
-       ``tok_busy`` is high, or b equals ``act_bank`` or the bank select
-       of the actuator
-
-Conditions are sampled in the cycle the request is accepted. A flip that
-lands after that cannot reach the LUT read before the write has finished,
-because the path from the ingress to the actuator is longer than 8 cycles.
-Reads are
-answered from the mirror. An accepted write merges the enabled entries into
-the mirror word and then rewrites datapath words 4q - 1 to 4q + 3 of LUT k
-in both lanes (q = j / 4, word -1 skipped). The entries those words need
-outside the written four come from the mirror. A refused request changes
-nothing.
+Reads are answered from the mirror. A write that passes both checks
+merges the enabled entries into the mirror word and then rewrites
+datapath words 4q - 1 to 4q + 3 of LUT k in both lanes (q = j / 4, word
+-1 skipped). The entries those words need outside the written four come
+from the mirror. A refused request changes nothing, and its response
+data is zero. ``write_busy`` is high while the port holds a write, as
+given under LUT bank and flips in ``doc/interface.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -395,10 +386,13 @@ nothing.
    * - request
      - cycles from acceptance to ``rsp_valid``
      - next request accepted after
-   * - read or refused write
+   * - read, or write refused at its first check
      - 2
      - 2
-   * - accepted write
+   * - write refused at its second check
+     - 3
+     - 3
+   * - write that passes both checks
      - 8
      - 8
 

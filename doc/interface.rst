@@ -1560,6 +1560,44 @@ memory therefore alternate beat by beat, one read and one write every
 four cycles on the capture buffer, every six on the pulse banks, every
 ten on the LUT banks and every three on the matrix memory.
 
+The LUT banks of an antenna have a second requester, the LUT builder,
+which reads the capture's bank and writes the idle bank during a build
+(see ``doc/adaptation.rst``). The LUT port serves one request at a time,
+from the bus or the builder. When a bus beat and a builder request wait
+together in a cycle in which the port is free, the port serves the
+requester other than the one it served last. The turn passes with every
+request served, not only with those that met another. At the first such
+meeting after ``rst_n`` the bus goes first, and the soft resets do not
+change the turn. Neither requester is held off for more than one request
+of the other.
+
+The builder leaves the port free for one cycle after each read response
+and for two cycles after each write response, so the pace table above
+does not hold for the bus during a build. With a bus beat waiting in
+every cycle the bus is served at the pace below. While the builder
+evaluates and has no request waiting, the pace table above holds.
+
+.. list-table:: Pace of the LUT banks of one antenna during a build
+   :header-rows: 1
+
+   * - memory
+     - read beats
+     - write beats
+   * - LUT banks while the builder reads a LUT of the capture's bank
+     - one every fourth cycle
+     - one every fourth cycle
+   * - LUT banks while the builder writes a LUT of the idle bank
+     - one every tenth cycle
+     - one every tenth cycle
+
+Bus writes during a build are refused at their first check, because the
+engine owns the banks, so they take the same two cycles as a read. The
+beats of the two channels share the bus turns and alternate between
+themselves as described above. The builder takes one read every fourth
+cycle instead of every third while bus beats wait, and its writes keep
+their pace of one every tenth cycle, because each bus beat is served in
+the two free cycles that follow a builder write.
+
 A read beat is answered, response and data, from the state of its memory
 in the cycle in which the memory takes it. When the read channel is idle,
 ``rready`` is held high and no write beat waits for the same memory, the
@@ -1825,9 +1863,15 @@ Where requests meet
    * - path soft reset, owner change or a commit without a flip while the
        LUT port holds a write that passed both checks
      - the write completes with OKAY
+   * - bus beat and builder request waiting for the LUT port of one
+       antenna in one cycle
+     - the port serves the requester that it did not serve last, the bus
+       at the first meeting after ``rst_n``, and the other waits (see
+       `Memory window`_)
    * - bus read of a LUT bank word that the LUT builder writes
-     - the order is free, per 32-bit entry: the read returns the old or the
-       new entry
+     - the order is free, per beat: the port serves one of them first, so
+       the read returns the four entries from before the write or the four
+       written
    * - bus write to a LUT bank of an antenna whose engine flip waits for
        samples (bank claim held)
      - refused (SLVERR), because the engine owns the banks
@@ -1931,6 +1975,25 @@ Where requests meet
        pattern makes not downlink discards it with reason 5. ``TDD_T0``
        acts only until the slot counter is aligned (see the observation
        chapter)
+   * - ``TDD_CTRL`` written while the slot counter runs
+     - a slot strobe in the cycle of the write or later counts with the new
+       length N, and a strobe in an earlier cycle with the old one. The
+       counter keeps its value up to the next strobe, so the slot that is
+       open keeps its index, also one at or past the new N, and its symbols
+       are judged by that slot's ``DL_PATTERN`` word. The next strobe wraps
+       a counter at or past the new N - 1 to 0. The counter is not
+       realigned to ``TDD_T0``, so after such a wrap pattern slot 0 starts
+       at that strobe (see the observation chapter). A capture that runs
+       meanwhile goes on, and is discarded with reason 5 at a later symbol
+       start that the new slot indices make not downlink
+   * - ``TDD_T0_LO`` or ``TDD_T0_HI`` written while the slot counter is
+       not aligned
+     - a slot strobe is compared with ``TDD_T0`` as it reads in the cycle
+       of the strobe. A strobe in the cycle of the write is compared with
+       the old value, and a strobe between the writes of the two halves
+       with one old and one new half. ``TDD_T0`` is zero after ``rst_n``,
+       so the first strobe after ``rst_n`` aligns the counter unless
+       ``TDD_T0`` was written before it
    * - ``CAP_TAG``, ``CAP_TIME_LO`` and ``CAP_TIME_HI`` read while
        captures finish
      - the three registers and ``CAP_DONE`` change in the same clock edge

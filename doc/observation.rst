@@ -92,13 +92,21 @@ Slot counter
 
 The slot counter is shared by all antennas and counts slot strobes. It is
 aligned by the first ``slot_strobe`` in a cycle whose ``time_count`` is at
-or after the 64-bit ``TDD_T0`` (unsigned compare). That strobe loads the
-counter with 0 and sets ``OBS_STATUS`` bit 3. Strobes before it leave the
-counter unaligned. After alignment every strobe advances the counter by
-one and wraps it to 0 after slot N - 1, where N is ``TDD_CTRL`` bits 5:0.
-A value of 0 acts as 1, and values above 40 act as 40. The alignment is
-cleared only by ``hw_rst_n``. Later writes to ``TDD_T0`` do not realign
-the counter. Until the counter has been aligned no capture can start.
+or after the 64-bit ``TDD_T0`` (unsigned compare), both as they read in
+that cycle. That strobe loads the counter with 0 and sets ``OBS_STATUS``
+bit 3. Strobes before it leave the counter unaligned. After alignment a
+strobe loads the counter with 0 when it is at N - 1 or above and advances
+it by one otherwise, where N is ``TDD_CTRL`` bits 5:0. A value of 0 acts
+as 1, and values above 40 act as 40.
+
+A strobe in cycle s is counted with N as ``tdd_slots`` reads in cycle
+s + 1, and the counter and ``OBS_STATUS`` bit 3 show the result from
+cycle s + 2. When N is lowered to the counter value or below, the
+counter keeps that value, an index that the new pattern does not have, up
+to the next strobe, which wraps it to 0. The alignment is cleared
+only by ``hw_rst_n``. Later writes to ``TDD_T0`` or ``TDD_CTRL`` do not
+realign the counter. Until the counter has been aligned no capture can
+start.
 
 Slot labels
 ~~~~~~~~~~~
