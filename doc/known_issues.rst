@@ -20,14 +20,14 @@ points are given in ``doc/signoff.rst``.
    * - The LUT bus port serves one request at a time, about 8 cycles a
        16-byte write.
      - Loading is not throughput-critical.
-   * - The slot counter is aligned to ``TDD_T0`` only by the first slot
-       strobe after ``rst_n``, so software must write ``TDD_T0`` before the
-       timing unit's first strobe, and a ``TDD_CTRL`` change on air loses
-       the pattern's phase against ``TDD_T0`` until the next hardware
-       reset.
+   * - The slot counter aligns once after ``rst_n``, at the first slot
+       strobe at or after ``TDD_T0``, so software must write ``TDD_T0``
+       before the timing unit's first strobe, and a later change of
+       ``TDD_T0`` or ``TDD_CTRL`` on air does not realign the pattern until
+       the next ``rst_n``.
      - ``TDD_T0`` resets to zero and the alignment is cleared only by
-       ``rst_n`` (``doc/observation.rst``, slot counter). A realignment on
-       a register write was not specified.
+       ``rst_n`` (``doc/observation.rst``, slot counter). A realignment on a
+       register write is not specified.
    * - ``ADAPT_MARGIN`` resets to 4.0, a wide margin for rollback.
      - In the four-antenna run a good update raised the error power by a
        factor of 1.54, so 1.25 rolls back good work and 2.0 leaves 1.1 dB
