@@ -39,15 +39,15 @@ Processing
 ----------
 
 Processing starts in the cycle in which the capture unit reports a
-finished capture (never a discarded one), the cycle after the capture's
-last cycle, and ``ENG_STATUS`` bit 0 is set from the next cycle. It runs
-these phases in order: align, accumulate, solve, build, flip. With
-``ENG_CTRL`` bit 0 (matrix only) set, processing starts for a finished
-capture of any antenna and ends when the matrix is written. Otherwise it
-starts only for an antenna whose LUT banks the engine owns and whose
-iteration is ready for a capture (see Controller), and it runs through to
-the flip request. The mode is taken when processing starts, so a later
-write of ``ENG_CTRL`` applies to the next capture.
+finished capture (never a discarded one), which is the capture's last busy
+cycle (see the observation chapter), and ``ENG_STATUS`` bit 0 is set from
+the next cycle. It runs these phases in order: align, accumulate, solve,
+build, flip. With ``ENG_CTRL`` bit 0 (matrix only) set, processing starts
+for a finished capture of any antenna and ends when the matrix is written.
+Otherwise it starts only for an antenna whose LUT banks the engine owns
+and whose iteration is ready for a capture (see Controller), and it runs
+through to the flip request. The mode is taken when processing starts,
+so a later write of ``ENG_CTRL`` applies to the next capture.
 
 While processing runs the capture buffer belongs to the engine. Bus reads
 and writes of the capture buffer answer SLVERR, and no new capture starts.
@@ -78,10 +78,10 @@ the flip as refused in the cycle of the assertion, after the run has
 ended, so ``ADAPT_ITER`` has counted, the antenna returns to state 0 and
 ``ADAPT_STALE`` counts.
 
-Cycles are counted from the cycle after the capture's last sample is
-written (the end of capture). A capture whose last sample is written in
-cycle t and whose accumulator reports its last entry written in cycle d
-gives ``ENG_MAT_CYC`` = d - t. A flip that the builder requests in cycle f
+The cycle counts start at the end of capture, the capture's last busy
+cycle t, in which its last samples are written and processing starts. An
+accumulator that reports its last entry written in cycle d gives
+``ENG_MAT_CYC`` = d - t, and a flip that the builder requests in cycle f
 gives ``ADAPT_LAT`` = f - t. The counts saturate at 2^32 - 1.
 
 Stream samples
@@ -598,19 +598,35 @@ LUT port requester
 ~~~~~~~~~~~~~~~~~~
 
 Each antenna's ``hdfe_dpd_lut_port`` takes builder requests beside the bus
-requests, on ``s_bld_req_valid``, ``s_bld_req_ready``,
-``s_bld_req_write``, ``s_bld_req_addr`` (the bus word index) and
-``s_bld_req_wdata``, and answers on ``s_bld_rsp_valid``,
-``s_bld_rsp_rdata`` and ``s_bld_rsp_err``. It also drives
-``bld_work_bank``, the actuator's bank select. Builder writes cover all four
-entries of a word. The port serves one request at a time, and when a bus
-request and a builder request wait together it serves them in turn. A
-builder read is answered from the mirror and refused when the path is in
-reset or k is not below ``NUM_LUT``. A builder write is refused in the same
-cases and when ``eng_owner`` is low, ``tok_busy`` is high, or the bank
-equals ``act_bank`` or the actuator's bank select. An accepted builder write
-updates the mirror and the datapath words exactly as a bus write does, with
-the timing of the bus port. Bus writes keep being refused while the engine
-owns the banks, so the bus and the builder never both write. A bus read of
-a word that the builder writes returns the old or the new entries, in the
-order the port serves them.
+beats, on ``s_bld_req_valid``, ``s_bld_req_ready``, ``s_bld_req_write``,
+``s_bld_req_addr`` (the bus word index) and ``s_bld_req_wdata``, and
+answers on ``s_bld_rsp_valid``, ``s_bld_rsp_rdata`` and ``s_bld_rsp_err``.
+It also drives ``bld_work_bank``, the actuator's bank select. Builder
+writes cover all four entries of a word. The port serves one request at a
+time. When a bus beat and a builder request wait for it together, it
+serves one of them and the other waits, by the turn rule of the Memory
+window section of ``doc/interface.rst``.
+
+A builder read is answered from the mirror. It is refused when the path is
+in soft reset or k is not below ``NUM_LUT``. A builder write is refused
+when k is not below ``NUM_LUT``. Otherwise it is checked like a bus write
+with the engine in place of software as the owner, once when the port
+takes it and again in the next cycle, before the mirror is written. A
+check refuses the write when any of these holds:
+
+* the path is in soft reset,
+* ``eng_owner`` is low (software owns the banks),
+* ``tok_busy`` is high (a token of the antenna is in flight),
+* ``sw_flip_busy`` is high (a software commit with ``FLIP`` is pending or
+  in flight),
+* the bank equals ``act_bank`` or the actuator's bank select.
+
+A refused write changes nothing and is answered with ``s_bld_rsp_err``
+high, after the cycles that the bus port takes for a refusal at that check
+(``doc/datapath.rst``). A write that passes both checks updates the mirror
+and the datapath words exactly as a bus write does, with the timing of the
+bus port, and completes even if the path is reset or the owner changes
+meanwhile. Bus writes keep being refused while the engine owns the banks,
+so the bus and the builder never both write. A bus read of a word that the
+builder writes returns the old or the new entries, in the order the port
+serves them.

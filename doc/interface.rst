@@ -765,7 +765,7 @@ Observation registers
    * - 0x0408
      - ``OBS_STATUS``
      - RO
-     - 0 capture running, 1 buffer holds a finished capture, 2 held
+     - 0 capture busy, 1 buffer holds a finished capture, 2 held
        (bit 1 and ``OBS_CTRL`` bit 2), 3 TDD pattern aligned, 5:4 antenna selected, 6 a slot label has
        been lost (sticky)
    * - 0x040C
@@ -830,6 +830,14 @@ antenna whose input stops or whose DAC holds ``tready`` low is therefore
 skipped, and a capture that waits for it is given up, until its samples
 flow again (see the observation chapter for the exact cycles).
 
+A capture that starts in cycle c (the cycle whose time count ``CAP_TIME``
+records) with coarse observation delay D takes its last observation beat
+in cycle c + D + 8191, its last sample cycle. It checks every beat one
+cycle after the beat arrives, so ``OBS_STATUS`` bit 0 reads one from
+cycle c + 1 to c + D + 8192, its last busy cycle. A capture that is not
+discarded finishes in its last busy cycle, and ``OBS_STATUS`` bit 1 reads
+one from the next cycle (see the observation chapter).
+
 ``OBS_STATUS`` bit 1 is set when a capture finishes and cleared when a
 capture starts or the bus writes the capture buffer.
 
@@ -839,12 +847,10 @@ and by writing one to ``OBS_CTRL`` bit 3. A loss in the cycle of that
 write leaves the bit set. The engine soft reset does not clear it.
 
 A single-shot request is taken in the cycle after the ``OBS_CTRL`` write
-and stays pending until a capture finishes. The last cycle of a capture
-that finishes is the last cycle in which ``OBS_STATUS`` bit 0 reads one,
-and bit 1 reads one from the next cycle. The capture clears a request
-taken before its last cycle. A request taken in the last cycle or later
-stays pending, so a write in the cycle before the last cycle of a
-capture, or in the last cycle, asks for another capture.
+and stays pending until a capture finishes. The capture clears a request
+taken before its last busy cycle. A request taken in the last busy cycle
+or later stays pending, so a write in the cycle before the last busy
+cycle, or in the last busy cycle itself, asks for another capture.
 
 Adaptation engine registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1627,8 +1633,8 @@ Ownership decides the remaining responses:
        selects the bank, no generator reads it and no token of the antenna
        is in flight
    * - capture buffer
-     - only while no capture starts or runs and no processing runs
-     - only while no capture starts or runs and no processing runs
+     - only while no capture starts or is busy and no processing runs
+     - only while no capture starts or is busy and no processing runs
    * - matrix and coefficients
      - only while no processing runs, one beat every second cycle
      - never
@@ -1944,18 +1950,18 @@ Where requests meet
        ``OBS_STATUS`` bit 0 or ``ENG_STATUS`` bit 0 is set. A beat taken before cycle c answers
        OKAY with data from before the capture, so a burst that meets a
        start answers OKAY on its first beats and SLVERR on the rest. A run
-       that processes the capture starts in cycle c + D + 8192 (D the
-       coarse observation delay), the cycle after the capture's last cycle,
-       because the capture checks and writes each observation beat one
-       cycle after it arrives. ``OBS_STATUS`` bit 0 is still set in that
-       cycle and falls as ``ENG_STATUS`` bit 0 rises, so the refusal does
-       not pause between the two
+       that processes the capture starts in the capture's last busy cycle
+       c + D + 8192 (D the coarse observation delay), the cycle after its
+       last sample cycle. ``OBS_STATUS`` bit 0 is still set in that cycle
+       and falls as ``ENG_STATUS`` bit 0 rises, so the refusal does not
+       pause between the two
    * - bus read of the matrix or coefficients in the cycle a run starts or
        later
      - a beat that the memory takes up to and including the start cycle
-       (the cycle before ``ENG_STATUS`` bit 0 rises, cycle c + D + 8192 of
-       the capture that the run processes) answers OKAY with both entries
-       from before the run, which writes nothing before its accumulation.
+       (the cycle before ``ENG_STATUS`` bit 0 rises, which is the last busy
+       cycle c + D + 8192 of the capture that the run processes) answers
+       OKAY with both entries from before the run, which writes nothing
+       before its accumulation.
        Every beat taken while ``ENG_STATUS`` bit 0 is set is refused
        (SLVERR)
    * - bus write to the capture buffer meeting the start of a capture

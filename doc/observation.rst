@@ -199,9 +199,16 @@ Sample k of each signal is therefore taken from beat k / 2 (rounded down)
 after the start. Sample 0 of x and u is the sample that carries the start
 of symbol, because the sideband of a pair belongs to its earlier sample.
 A finished capture has a tap beat in every cycle from c to c + 8191 and an
-observation beat in every cycle from c + D to c + D + 8191. The capture
-runs from cycle c to cycle c + D + 8191. Increasing D by one moves the y
-samples two samples later against x and u.
+observation beat in every cycle from c + D to c + D + 8191. Cycle
+c + D + 8191, which holds the last observation beat, is the last sample
+cycle of the capture. Increasing D by one moves the y samples two samples
+later against x and u.
+
+The capture checks every beat, and writes it into the buffer word, in the
+cycle after the beat arrives, so it is busy from cycle c + 1 to c + D + 8192, the cycle after its last
+sample cycle. Cycle c + D + 8192 is the last busy cycle of the capture. A
+discard ends the busy cycles earlier (see Discards). ``OBS_STATUS`` bit 0
+is set, and the schedule is in its busy state, while the capture is busy.
 
 Tag
 ~~~
@@ -226,12 +233,16 @@ The tag is taken in cycle c and is published in ``CAP_TAG``,
 Finish
 ~~~~~~
 
-A capture that meets no discard condition finishes. ``ev_cap_done`` is
-high in cycle c + D + 8193, and in the same cycle ``CAP_DONE`` has
-incremented, the tag registers show the new tag and ``OBS_STATUS`` bit 1 is
-set. The schedule is idle in cycle c + D + 8193 and can start the next
-capture at a symbol start from cycle c + D + 8194 on (later if it switches
-antennas).
+A capture that meets no discard condition finishes in its last busy
+cycle, c + D + 8192, with ``capture_done`` high. A run of the adaptation
+engine that processes the capture, if one starts, starts in the same
+cycle.
+``ev_cap_done`` is high in cycle c + D + 8193, and in the same cycle
+``CAP_DONE`` has incremented, the tag registers show the new tag,
+``OBS_STATUS`` bit 0 is clear and bit 1 is set. The schedule is idle in
+cycle c + D + 8193 and can start the next capture at a symbol start from
+cycle c + D + 8194 on (later if it switches antennas or a run holds the
+buffer).
 
 Discards
 --------
@@ -278,7 +289,7 @@ table. Conditions are compared in the cycle after they occur, except
 t - 1 give reason 6. For a condition in cycle t, ``ev_cap_discard`` is high
 in cycle t + 2, and in that cycle ``CAP_DISCARDS`` has incremented and
 ``CAP_REASON`` holds the reason. An engine reset is the exception. When
-``rst_n`` is low in cycle t while a capture runs (``OBS_STATUS`` bit 0
+``rst_n`` is low in cycle t while a capture is busy (``OBS_STATUS`` bit 0
 set), the event is in cycle t + 1. The tag registers and ``OBS_STATUS``
 bit 1 are not changed by a discard, and the buffer holds a partial
 capture.
@@ -299,9 +310,10 @@ Modes and hold
        back to back, round robin
    * - ``OBS_CTRL`` bit 1 (single shot)
      - writing one sets a pending request, which is cleared when a capture
-       finishes. Discarded attempts are retried on the next eligible
-       antenna. Writing one while a request is pending has no further
-       effect.
+       finishes (a write near the last busy cycle is covered in the
+       interface specification). Discarded attempts are retried on the
+       next eligible antenna. Writing one while a request is pending has
+       no further effect.
    * - ``OBS_CTRL`` bit 2 (hold)
      - while set, a buffer that holds a finished capture is held, and no
        capture starts
@@ -334,7 +346,7 @@ word (bits 127:0 for an even index). Indexes 12288 and above are refused.
    * - access
      - refused (``rsp_err``) when, in the cycle it is accepted
    * - read
-     - a capture starts or runs (from cycle c to the cycle before its
+     - a capture starts or is busy (from cycle c to the cycle before its
        ``ev_cap_done`` or ``ev_cap_discard``), the engine processes a
        capture, or ``rst_n`` is low
    * - write
