@@ -204,11 +204,12 @@ c + D + 8191, which holds the last observation beat, is the last sample
 cycle of the capture. Increasing D by one moves the y samples two samples
 later against x and u.
 
-The capture checks every beat, and writes it into the buffer word, in the
-cycle after the beat arrives, so it is busy from cycle c + 1 to c + D + 8192, the cycle after its last
-sample cycle. Cycle c + D + 8192 is the last busy cycle of the capture. A
-discard ends the busy cycles earlier (see Discards). ``OBS_STATUS`` bit 0
-is set, and the schedule is in its busy state, while the capture is busy.
+The capture checks every beat, and writes it into its buffer word, in the
+cycle after the beat arrives. It is therefore busy from cycle c + 1 to
+c + D + 8192, the cycle after its last sample cycle, and c + D + 8192 is
+its last busy cycle. A discard ends the busy cycles earlier (see
+Discards). ``OBS_STATUS`` bit 0 is set, and the schedule is in its busy
+state, while the capture is busy.
 
 Tag
 ~~~
@@ -236,8 +237,7 @@ Finish
 A capture that meets no discard condition finishes in its last busy
 cycle, c + D + 8192, with ``capture_done`` high. A run of the adaptation
 engine that processes the capture, if one starts, starts in the same
-cycle.
-``ev_cap_done`` is high in cycle c + D + 8193, and in the same cycle
+cycle. ``ev_cap_done`` is high in cycle c + D + 8193, and in the same cycle
 ``CAP_DONE`` has incremented, the tag registers show the new tag,
 ``OBS_STATUS`` bit 0 is clear and bit 1 is set. The schedule is idle in
 cycle c + D + 8193 and can start the next capture at a symbol start from
