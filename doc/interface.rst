@@ -1572,9 +1572,9 @@ which reads the capture's bank and writes the idle bank during a build
 from the bus or the builder. When a bus beat and a builder request wait
 together in a cycle in which the port is free, the port serves the
 requester other than the one it served last. The turn passes with every
-request served, not only with those that met another. At the first such
-meeting after ``rst_n`` the bus goes first, and the soft resets do not
-change the turn. Neither requester is held off for more than one request
+request served, not only with those that met another. Until the port
+has served its first request after ``rst_n`` the bus goes first, and the
+soft resets do not change the turn. Neither requester is held off for more than one request
 of the other.
 
 The builder leaves the port free for one cycle after each read response
@@ -1872,8 +1872,8 @@ Where requests meet
    * - bus beat and builder request waiting for the LUT port of one
        antenna in one cycle
      - the port serves the requester that it did not serve last, the bus
-       at the first meeting after ``rst_n``, and the other waits (see
-       `Memory window`_)
+       if it has served no request since ``rst_n``, and the other waits
+       (see `Memory window`_)
    * - bus read of a LUT bank word that the LUT builder writes
      - the order is free, per beat: the port serves one of them first, so
        the read returns the four entries from before the write or the four

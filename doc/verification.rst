@@ -387,7 +387,7 @@ Top-level tests
    * - ``test_meet.py``
      - window reads placed on the start of a capture (buffer beats taken at
        c - 2 to c + 1) and on the start of the matrix-only run that
-       processes it, one cycle after the capture's last cycle r (matrix
+       processes it, one cycle after the capture's last sample cycle r (matrix
        beats taken at r - 2 to r + 2, buffer beats from r - 2 to r + 3),
        with each beat's response, data and
        presentation cycle. The pace of each memory alone, with a read and a
@@ -405,7 +405,7 @@ Top-level tests
        request written while the path is held in reset, ``METER_LEN``
        written in a window and in its start cycle and both W1C bits in the
        cycle a window ends, a fault clear in the cycle of the last fire and
-       a cycle later, single-shot writes around a capture's last cycle,
+       a cycle later, single-shot writes around a capture's last busy cycle,
        ``ENG_CTRL`` written one cycle before and in a run's start cycle and
        ``COEF_MAP`` in it and the cycle after, and a label loss meeting the
        ``OBS_CTRL`` bit 3 write that clears ``OBS_STATUS`` bit 6
