@@ -83,7 +83,7 @@ def start_problems(sim):
 
     Rounds 1 to 3 take beat 0 of a capture-buffer burst at c - 2, c - 1 and
     c. Rounds 4 and 5 take a matrix beat at r and at r + 1, r being the
-    capture's last cycle. The matrix-only run starts in r + 1 and
+    capture's last sample cycle. The matrix-only run starts in r + 1 and
     ENG_STATUS bit 0 is set from r + 2. Round 6 reads the buffer from
     r - 2 to r + 3, across the hand-over from the capture to the run. Each
     run is aborted by the engine soft reset once placed. Problems of the

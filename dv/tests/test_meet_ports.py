@@ -517,7 +517,7 @@ def test_overpower_fire_meets_clear(sim, offset):
                                         f"fault {wanted} and IRQ bit 1 expected"
 
 
-# single-shot requests around the last cycle of a capture
+# single-shot requests around the last busy cycle of a capture
 
 REG_OBS_CTRL = 0x0400
 REG_OBS_SETTLE = 0x0404
@@ -561,7 +561,7 @@ def capture_prefix(script, folder, engine_mode=0):
 
 
 def test_single_shot_at_capture_end(sim):
-    """A single-shot write two cycles before, one cycle before and in the last cycle L of a capture.
+    """A single-shot write two cycles before, one cycle before and in the last busy cycle L of a capture.
 
     L is the last cycle in which OBS_STATUS bit 0 reads one, c + D + 8192
     with c the cycle whose time count CAP_TIME records, and bit 1 reads one
