@@ -31,7 +31,7 @@ SYN_UNITS ?= hdfe_ne_accum hdfe_solver hdfe_lut_builder hdfe_align hdfe_dpd_actu
   hdfe_axi_window hdfe_obs_capture hdfe_obs_sched hdfe_tx_output hdfe_apb_regs \
   hdfe_commit_engine hdfe_tx_ingress
 
-.PHONY: all lint lint-large lint-small test elab synth pnr mutants papr aclr regs ci clean
+.PHONY: all lint lint-large lint-small test elab synth sta-top pnr mutants papr aclr regs ci clean
 
 all: lint test elab
 
@@ -83,6 +83,26 @@ synth-%:
 	  HDFE_REPORTS=$(SYN_WORK)/reports/asap7/$*/base HDFE_SDC=$(SYN_DIR)/src/syn/hdfe.sdc \
 	  HDFE_MACROS="$(SYN_MACROS)" FLOW_HOME=$(FLOW_HOME) \
 	  sta -no_init -no_splash -exit $(SYN_DIR)/src/syn/sta.tcl > $(SYN_DIR)/log/$*_sta.log 2>&1
+
+# The paths between units are timed on the netlist of make gate-synth, the
+# only one that holds the whole top. The netlist is built again when the RTL
+# or its synthesis script is newer.
+STA_DIR   ?= $(BUILD)/sta_top
+STA_GLUE  := hdfe_top hdfe_tx_path hdfe_adapt_engine hdfe_adapt_regs hdfe_adapt_mat hdfe_adapt_ctrl_mem
+STA_UNITS := $(SYN_UNITS) $(STA_GLUE)
+
+sta-top:
+	if [ ! -f $(GATE_NETLIST) ] || [ -n "$$(find rtl syn/gate_synth.tcl syn/gate_cells.v \
+	  -newer $(GATE_NETLIST) -print -quit)" ]; then $(MAKE) gate-synth; fi
+	test -f $(GATE_NETLIST)
+	rm -rf $(STA_DIR)
+	mkdir -p $(STA_DIR)
+	cp syn/hdfe.sdc syn/sta_top.tcl $(STA_DIR)/
+	ulimit -v $(GATE_MEMORY) && HDFE_NETLIST=$(abspath $(GATE_NETLIST)) HDFE_REPORTS=$(STA_DIR) \
+	  HDFE_SDC=$(STA_DIR)/hdfe.sdc HDFE_MACROS="$(SYN_MACROS)" HDFE_UNITS="$(STA_UNITS)" HDFE_GLUE="$(STA_GLUE)" FLOW_HOME=$(FLOW_HOME) \
+	  $(GATE_TIME) -o $(STA_DIR)/time.txt sta -no_init -no_splash -exit $(STA_DIR)/sta_top.tcl > $(STA_DIR)/sta.log 2>&1
+	set -o pipefail; python3 syn/sta_top_report.py $(STA_DIR) | tee $(STA_DIR)/summary.txt
+	cat $(STA_DIR)/time.txt
 
 # Layouts run on their own copy of the sources like synthesis. A layout is
 # named by its unit, or by unit.size for a reduced parameter set.

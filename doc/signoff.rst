@@ -123,6 +123,111 @@ the engine registers' select (to 80%) and the register file's response
 select, and ``land_copy`` and the fault clear as given under Open points,
 each with its reason in the SDC.
 
+Timing between units
+~~~~~~~~~~~~~~~~~~~~
+
+A path that is combinational on both sides of a unit boundary is timed
+by neither unit's own run, so ``make sta-top`` times the paths between
+units on one netlist of the whole top. It uses the netlist of ``make
+gate-synth`` (1,456,982 cells at one antenna, 8 LUTs, 24 coefficients and
+4 lanes, hierarchy kept, generic gates mapped one to one onto ASAP7
+cells), and it runs ``make gate-synth`` first when the netlist is missing
+or older than the RTL or its synthesis script. ``syn/sta_top.tcl`` times
+it with OpenSTA at the slow corner against 2,712 ps, before placement,
+with ``syn/hdfe.sdc`` applied to ``hdfe_top``. As in the unit runs, the
+paths from ``rst_n`` and from the two soft reset registers are false
+paths.
+
+The units are the modules of ``SYN_UNITS`` and the glue modules
+``hdfe_top``, ``hdfe_tx_path``, ``hdfe_adapt_engine``,
+``hdfe_adapt_regs``, ``hdfe_adapt_mat`` and ``hdfe_adapt_ctrl_mem``. A
+cell belongs to the innermost unit instance that contains it, and the
+netlist holds 23 unit instances. Every path between two units, or
+between a unit and a top-level port, contains at least one wire whose
+driver and load lie in different units. The slack at the load pin of
+that wire is the worst slack of all paths through it, so the script
+records it for every such wire, and a path between units can be no
+worse than the worst of them. A unit output wired back to an input of
+the same unit also counts (there are none). For the worst wire of every
+pair of units the script then reports the whole path and the delay spent
+in each unit. ``syn/sta_top_report.py`` prints the list and fails on
+negative slack between units, on a missing or unparsed report, and when
+the worst wire and the worst reported path disagree.
+
+The netlist has no buffers, and the advance strobe of the transmit path
+drives 25,242 pins from one gate. Before timing, the script therefore
+gives every net with more than 16 loads at one level of the hierarchy a
+tree of ``BUFx4f`` cells at that level (88,117 buffers on 15,753 nets),
+much as the flow's repair does after placement. Wires have no load or
+delay.
+
+A top-level port that is wired straight to the port of the same name of
+one unit has the same budget in that unit's own run, so its paths inside
+that unit are signed off there. They are listed apart and do not fail
+the target. A path from such a port that goes on into a second unit
+crosses a wire between units and is checked with the others. The
+registers of the glue modules belong to no unit run, so the report also
+gives the worst path into the registers of each glue instance.
+
+``make sta-top`` was run on the RTL and constraints of commit a9c1a6f,
+which equal this release's. It took 243 s at 6.3 GB peak after the 480 s
+of ``make gate-synth`` at 3.5 GB. Every path between units meets
+2,712 ps. The worst of 12,302 wires between units has 323.3 ps of
+slack, and 470 further wires carry no constrained path.
+
+.. list-table:: Worst paths between units by ``make sta-top``, slow corner, 2,712 ps
+   :header-rows: 1
+
+   * - slack (ps)
+     - start
+     - end
+     - delay in each unit (ps)
+   * - 323.3
+     - ``ready_q`` of the ingress
+     - ``tap_word_reg`` of the TDD block of ``hdfe_obs_sched``
+     - ``hdfe_tx_ingress`` 103, transmit path glue 293, ``hdfe_obs_sched`` 1,984
+   * - 328.1
+     - ``room_q`` of the egress
+     - the same register
+     - ``hdfe_tx_output`` 99, transmit path glue 292, ``hdfe_obs_sched`` 1,984
+   * - 444.1
+     - ``s_apb_psel``
+     - ``compare_diff`` of ``hdfe_commit_engine``
+     - input delay 1,085, ``hdfe_apb_regs`` 158, ``hdfe_commit_engine`` 1,015
+   * - 676.2
+     - ``sb_delay_reg`` of ``hdfe_dpd_actuator``
+     - ``tap_word_reg`` of the TDD block of ``hdfe_obs_sched``
+     - ``hdfe_dpd_actuator`` 90, ``hdfe_obs_sched`` 1,936
+   * - 689.7
+     - ``ant_reg`` of ``hdfe_lut_builder``
+     - ``s_axi_wready``
+     - ``hdfe_lut_builder`` 452, ``hdfe_dpd_actuator`` 263, ``hdfe_axi_window`` 222
+   * - 730.2
+     - ``time_count``
+     - ``write_busy`` of the actuator's LUT port
+     - input delay 542, ``hdfe_commit_engine`` 629, ``hdfe_tx_ingress`` 143, transmit path glue 41, ``hdfe_dpd_actuator`` 617
+
+Among the ports of one unit, 13 wires lie on paths with negative slack,
+all from ``s_apb_paddr`` into the address decode of ``hdfe_apb_regs``.
+The worst of them has -285.3 ps, with 1,903 ps of its delay inside the
+unit. ``make synth`` times the same path in ``hdfe_apb_regs`` with the
+same 40% input delay and gives that unit 118.1 ps of slack, so the
+difference lies in the unoptimized gates. The worst paths into the glue
+registers have 1,173.0 ps of slack or more.
+
+Paths inside one unit are signed off by that unit's ``make synth`` only.
+In this netlist they are much slower than in the unit runs (worst
+-4,426.2 ps), because its gates are neither optimized nor sized, and the
+same pessimism is in the part of each path between units that lies
+inside a unit. The netlist is at the smallest parameter set, so a path
+between units at the large build can be longer where it selects among
+antennas or drives more lanes, and it has not been timed at that size.
+Wire delay and clock skew between units are not modelled before
+placement, and no run times the placed top. Hold is not checked, and
+the paths from the reset sources are not timed, including those that
+use the soft path reset as data (for example the ready and valid gating
+of the stream ports).
+
 Layout
 ------
 
