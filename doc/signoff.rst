@@ -170,7 +170,7 @@ registers of the glue modules belong to no unit run, so the report also
 gives the worst path into the registers of each glue instance.
 
 ``make sta-top`` was run on the RTL and constraints of commit a9c1a6f,
-which equal this release's. It took 243 s at 6.3 GB peak after the 480 s
+which equal this release's. It took 271 s at 6.3 GB peak after the 480 s
 of ``make gate-synth`` at 3.5 GB. Every path between units meets
 2,712 ps. The worst of 12,302 wires between units has 323.3 ps of
 slack, and 470 further wires carry no constrained path.
