@@ -16,15 +16,11 @@ read_sdc $::env(HDFE_SDC)
 
 # The reset tree is not buffered before placement, so its fanout of
 # thousands of flops would dominate every report. Only data paths are timed
-# here, and the reset is left to the placed design.
-set reset_starts [get_ports rst_n]
-foreach pattern {*path_rst_n_reg* *engine_rst_n_reg*} {
-  set cells [get_cells -quiet -hierarchical $pattern]
-  if {[llength $cells] > 0} {
-    set reset_starts [concat $reset_starts $cells]
-  }
-}
-set_false_path -from $reset_starts
+# here, and the reset is left to the placed design. The soft reset
+# registers live in the top, which no unit run holds, so a unit register of
+# the same name (the capture's copy of its antenna's path reset) is data
+# and is timed.
+set_false_path -from [get_ports rst_n]
 
 # summary
 set summary [open $reports/timing_summary.txt w]
