@@ -76,6 +76,7 @@ with the slang plugin, Icarus Verilog and GNU time.
 | `make ci`, `.ci/run` | lint, test, elab, coverage, formal, mutants and equiv. `.ci/run` also installs `dv/requirements.txt` and ccache where missing and prints the wall and CPU time of each stage |
 | `make papr`, `make aclr`, `make aclr-loop` | PAPR and EVM of the RTL output, ACLR of the testbench PA alone, and the closed loop in RTL on every antenna of both builds |
 | `make synth` | synthesizes each unit alone at full size, because the whole top does not finish synthesis on this machine, and times it with OpenSTA |
+| `make sta-top` | times the paths between units on the netlist of `make gate-synth` at the slow corner, and fails on negative slack between units |
 | `make pnr` | lays out each entry of `PNR_LAYOUTS` from one `syn/config.mk` and `syn/hdfe.sdc`, a unit whole below about 40,000 cells and otherwise a repeated sub-unit or a reduced size, and times it at the WC and BC corners (outside CI) |
 | `make gate-synth`, `make gate-rtl`, `make gate`, `make gate-engine-rtl`, `make gate-units` | netlist of the top at the smallest parameter set, the gate-level testbench on the RTL and then on the netlist with traces compared, the same with the adaptation engine as RTL, and the unit netlists of `GATE_UNIT_LAYOUTS` out of reset from X |
 | `make regs` | writes `sw/hdfe_regs.h` from `rtl/include/hdfe_defs.vh` with `sw/gen_regs.py` |
