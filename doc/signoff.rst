@@ -33,7 +33,13 @@ at a time (``SYN_JOBS``), which took 33 min 41 s wall at 3.3 GB peak with
 two layouts on the same machine. It was run before the last changes of
 the CFR delay line's sideband register and of the register file, and
 ``make synth`` of ``hdfe_cfr_stage`` and ``hdfe_apb_regs`` on this
-release's RTL gave their rows. Every unit meets 2,712 ps. The glue modules (``hdfe_tx_path``, ``hdfe_adapt_engine`` with its
+release's RTL gave their rows. Every unit meets 2,712 ps. Paths from the
+``rst_n`` port are not timed before placement. The unit runs used to
+exclude the top's soft reset registers by name as well, which also
+excluded the capture unit's registered copy of its antenna's path reset,
+a data register. The exclusion now names only the port, and ``make
+synth`` of ``hdfe_obs_capture`` run again on this release gives the same
+200.8 ps, with no path from that register within 10% of the period. The glue modules (``hdfe_tx_path``, ``hdfe_adapt_engine`` with its
 register block and matrix memory, and ``hdfe_top``) are not synthesized
 on their own.
 
