@@ -40,7 +40,7 @@ lint: lint-large lint-small
 lint-large lint-small: lint-%:
 	verilator --lint-only -Wall -Irtl/include --top-module hdfe_top \
 	  $(if $(filter large,$*),$(LARGE),$(SMALL)) $(WAIVERS) $(RTL_SRC)
-	slang -q -Irtl/include --top hdfe_top \
+	slang -q --threads $$(nproc) -Irtl/include --top hdfe_top \
 	  $(if $(filter large,$*),$(subst -G,-G ,$(LARGE)),$(subst -G,-G ,$(SMALL))) \
 	  $(RTL_SRC) $(shell cat $(CHECK_F))
 

@@ -12,7 +12,11 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 HERE = ROOT / "dv" / "formal"
 WORK = pathlib.Path(os.environ.get("HDFE_FORMAL_WORK", ROOT / "build" / "formal"))
 TIME_LIMIT = int(os.environ.get("HDFE_FORMAL_LIMIT", 600))
-JOBS = max(1, int(os.environ.get("HDFE_FORMAL_JOBS", 3)))
+
+# A prove task runs its base case and induction step side by side, so a task
+# takes two of the cores this process may use.
+CORES = len(os.sched_getaffinity(0))
+JOBS = max(1, int(os.environ.get("HDFE_FORMAL_JOBS", min(3, CORES // 2))))
 
 # setup file, task and the outcome it must have, the longest first
 PROOFS = [

@@ -384,7 +384,7 @@ def main():
     trial = os.environ.get("HDFE_MUTANT_TEST")
     if trial:
         plans = {row["id"]: [trial] for row in chosen}
-    jobs = max(1, int(os.environ.get("HDFE_MUTANT_JOBS", os.cpu_count() or 2)))
+    jobs = max(1, int(os.environ.get("HDFE_MUTANT_JOBS", len(os.sched_getaffinity(0)))))
 
     # top-level rows take longest, then rows expected to run their whole test
     def rank(row):

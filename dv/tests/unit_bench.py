@@ -2,6 +2,7 @@
 
 import fcntl
 import hashlib
+import os
 import shutil
 import subprocess
 from pathlib import Path
@@ -15,8 +16,9 @@ INCLUDE = ROOT / "rtl" / "include"
 
 # the unit benches compile with these, and each test adds its own warnings,
 # parameters and optimization
+JOBS = min(2, len(os.sched_getaffinity(0)))
 VERILATOR = ["verilator", "--binary", "--timing", "--assert",
-             "--x-initial", "unique", "--x-assign", "unique", "-j", "2"]
+             "--x-initial", "unique", "--x-assign", "unique", "-j", str(JOBS)]
 QUIET = ["-Wno-fatal", "-Wno-lint", "-Wno-style"]
 # Model code at -O1 and run-once code at -O0, as in the top build. The levels
 # go to make, because a level given with -CFLAGS follows the make levels on

@@ -24,6 +24,10 @@ SMALL = {"NUM_ANT": 2, "NUM_LUT": 8, "NUM_COEF": 24, "NUM_LANES": 32}
 # A proof that runs past this limit is undecided, which fails the run.
 TIME_LIMIT = int(os.environ.get("HDFE_EQUIV_LIMIT", 1800))
 
+# An eqy run and a k-induction proof each keep two solvers busy, so a proof
+# takes two of the cores this process may use.
+CORES = len(os.sched_getaffinity(0))
+
 # Each row is proved on the unit named here, with the build parameters the
 # unit takes. The setup file of a row is <id>.eqy or <id>.sby in this folder.
 # A row with an invariant has it as assertions in <id>.vh, over registers
@@ -265,7 +269,7 @@ def prove(ident, config, build, params):
     tool = "eqy" if setup.suffix == ".eqy" else "sby"
     command = [tool, "-f", setup.name]
     if tool == "eqy":
-        command[1:1] = ["-j", "2"]
+        command[1:1] = ["-j", str(min(2, CORES))]
     # the solvers run in their own process group, so a time-out stops them all
     with open(out_dir / f"{tool}.out", "w") as log:
         process = subprocess.Popen(command, cwd=out_dir, stdout=log, stderr=subprocess.STDOUT,
@@ -314,7 +318,7 @@ def main():
             jobs += [(ident, build, params) for build, params in builds(ROWS[ident])]
     # the longest proofs start first
     jobs.sort(key=lambda job: -recorded_seconds(job[0]))
-    workers = max(1, int(os.environ.get("HDFE_EQUIV_JOBS", 4)))
+    workers = max(1, int(os.environ.get("HDFE_EQUIV_JOBS", min(4, CORES // 2))))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         done = list(pool.map(run_build, jobs))
     outcomes = []
