@@ -18,7 +18,8 @@ SOURCES = [
 
 @pytest.fixture(scope="module")
 def simulator():
-    options = ["--timescale", "1ns/1ps", "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0"]
+    # the bench runs about ten seconds in all, less than -O1 costs to compile
+    options = ["--timescale", "1ns/1ps", "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0"]
     return ub.build(BUILD / "obj", "tb_commit_engine", SOURCES, options, what="the commit engine test")
 
 
