@@ -134,13 +134,21 @@ def coverage_flags():
     return ["--coverage-line", "--coverage-user", str(COVERAGE_CONFIG)]
 
 
+def run_label():
+    """File-name form of the running test's id, so the data of each test can be told apart."""
+    test = os.environ.get("PYTEST_CURRENT_TEST", "").rsplit(" (", 1)[0]
+    test = test.rpartition("/")[2].replace("::", "--")
+    return re.sub(r"[^\w.-]+", "_", test).strip("_")[:150] or "run"
+
+
 def coverage_plusargs(bench):
     """Run argument that names a fresh data file for one run of a bench, or none."""
     if not coverage_on():
         return []
     folder = COVERAGE_DIR / "data" / bench
     folder.mkdir(parents=True, exist_ok=True)
-    return [f"+verilator+coverage+file+{folder / (uuid.uuid4().hex + '.dat')}"]
+    name = f"{run_label()}.{uuid.uuid4().hex[:12]}.dat"
+    return [f"+verilator+coverage+file+{folder / name}"]
 
 
 def coverage_digest():
