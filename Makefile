@@ -52,7 +52,8 @@ test: export CCACHE_DIR ?= $(abspath $(BUILD)/ccache)
 test:
 	rm -rf $(BUILD)/coverage/data
 	-ccache --zero-stats > /dev/null 2>&1
-	HDFE_COVERAGE=1 python3 -m pytest -q -n auto --dist loadgroup --durations=25 dv/tests
+	HDFE_COVERAGE=1 python3 -m pytest -q -n auto --dist loadgroup --durations=25 \
+	  --junitxml=$(BUILD)/coverage/tests.xml dv/tests
 	-ccache --show-stats 2> /dev/null
 
 .PHONY: coverage

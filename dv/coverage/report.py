@@ -1,7 +1,9 @@
 """Merges the coverage data of make test and checks it against the targets."""
 
+import argparse
 import re
 import subprocess
+import xml.etree.ElementTree as ElementTree
 import sys
 from collections import defaultdict
 from pathlib import Path
@@ -109,7 +111,71 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def run_label(module, name):
+    """Test part of a data file name, as hdfe_sim writes it."""
+    return re.sub(r"[^\w.-]+", "_", f"{module}.py--{name}").strip("_")[:150]
+
+
+def by_test(junit):
+    """Line and branch points that each top-level test alone hits, and the tests that must keep counters.
+
+    It reads the data of a run with every test on counters (pytest --hdfe-lines all).
+    Tests are dropped longest first while the points of the rest and of the
+    unit benches still reach every point of the whole run.
+    """
+    rtl = shipped()
+    seconds = {}
+    for case in ElementTree.parse(junit).iter("testcase"):
+        module = case.get("classname", "").rpartition(".")[2]
+        seconds[run_label(module, case.get("name", ""))] = float(case.get("time", 0))
+    tests = defaultdict(set)
+    unit = set()
+    for path in sorted(DATA.glob("*/*.dat")):
+        points = {(name, *key) for name, keys in code_points(path, rtl).items()
+                  for key, count in keys.items() if count}
+        if path.parent.name.startswith("top_"):
+            tests[path.name.rsplit(".", 2)[0]] |= points
+        else:
+            unit |= points
+    if not tests:
+        print(f"no top-level data in {DATA}")
+        return 1
+
+    holders = defaultdict(int)
+    for points in [unit, *tests.values()]:
+        for point in points:
+            holders[point] += 1
+    print(f"{len(holders)} line and branch points hit, {len(unit)} by the unit benches, "
+          f"{len(tests)} top-level tests with data\n")
+    print(f"{'test':72} {'seconds':>8} {'points':>7} {'alone':>6}")
+    for label in sorted(tests, key=lambda label: -seconds.get(label, 0)):
+        alone = sum(holders[point] == 1 for point in tests[label])
+        print(f"{label:72} {seconds.get(label, 0):8.1f} {len(tests[label]):7} {alone:6}")
+
+    kept = set(tests)
+    for label in sorted(tests, key=lambda label: -seconds.get(label, 0)):
+        if all(holders[point] > 1 for point in tests[label]):
+            kept.discard(label)
+            for point in tests[label]:
+                holders[point] -= 1
+    print("\ntests that keep counters")
+    for label in sorted(kept):
+        alone = sorted(point for point in tests[label] if holders[point] == 1)
+        where = ", ".join(f"{Path(name).stem}:{line} {kind}" for name, line, _, _, kind in alone[:4])
+        print(f"{label:72} {seconds.get(label, 0):8.1f} {len(alone):4} {where}")
+    saved = sum(seconds.get(label, 0) for label in set(tests) - kept)
+    print(f"\n{len(set(tests) - kept)} tests without counters, {saved:.0f} s of the instrumented run")
+    return 0
+
+
 def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--by-test", metavar="JUNIT", help="points per top-level test, with the durations of a "
+                        "junit file of the run")
+    args = parser.parse_args()
+    if args.by_test:
+        return by_test(args.by_test)
+
     problems = []
     rtl = shipped()
     excluded, expected_misses = read_exclusions(problems)
