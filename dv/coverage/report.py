@@ -22,7 +22,10 @@ def shipped():
 
 
 def benches():
-    """Benches that must have written data: both top builds and every unit bench."""
+    """Benches that must have written data: both top builds and every unit bench.
+
+    A top build counts with or without its line counters (top_large_cover).
+    """
     return {"top_large", "top_small"} | {f"unit_{path.name}" for path in (ROOT / "dv" / "unit").iterdir()
                                          if path.is_dir()}
 
@@ -181,7 +184,7 @@ def main():
     excluded, expected_misses = read_exclusions(problems)
 
     files = sorted(DATA.glob("*/*.dat")) if DATA.is_dir() else []
-    found = {path.parent.name for path in files}
+    found = {path.parent.name.removesuffix("_cover") for path in files}
     for bench in sorted(benches() - found):
         problems.append(f"no coverage data from {bench}, run make test first")
     if not files:

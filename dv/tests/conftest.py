@@ -20,12 +20,25 @@ import hdfe_sim  # noqa: E402
 hdfe_sim.use_compiler_cache()
 
 
+# xdist's auto takes the machine's cores from psutil, not the ones this process may use
+def pytest_xdist_auto_num_workers(config):
+    if "PYTEST_XDIST_AUTO_NUM_WORKERS" in os.environ:
+        return None
+    return len(os.sched_getaffinity(0))
+
+
 def pytest_addoption(parser):
     parser.addoption(
         "--hdfe-build",
         default="both",
         choices=["both", "large", "small"],
         help="testbench builds to run",
+    )
+    parser.addoption(
+        "--hdfe-lines",
+        default="listed",
+        choices=["listed", "all"],
+        help="top-level tests that keep line and branch counters under HDFE_COVERAGE=1",
     )
 
 
@@ -68,6 +81,31 @@ def _scope(nodeid):
         function, _, build = test.partition("[")
         return f"{path}::{IDLE_RUNS.get(function, function)}[{build}"
     return nodeid
+
+
+# line and branch counters
+# Top-level tests run on builds without line and branch counters unless
+# listed here, and a shared run keeps them if any test that reads it is
+# listed. The list was taken from make test with --hdfe-lines all added, by
+# dv/coverage/report.py --by-test build/coverage/tests.xml. It drops tests
+# longest first while the rest and the unit benches still hit every line
+# and branch point of the whole run, and each test left hits a point that
+# no other test left hits. The cover points stay on in every build.
+LINE_TESTS = {
+    "test_ctrl_axi.py::test_window[large-last-ctrl_axi_decode]": "decode error arm and the path's soft reset arms",
+    "test_ctrl_regs.py::test_access_rules[large]": "an arm of the output meter",
+    "test_ctrl_regs.py::test_script_streams[large-7]": "an arm of the overvoltage limit",
+}
+LINE_SCOPES = set()
+
+
+def _test_id(item):
+    return f"{item.path.name}::{item.name}"
+
+
+@pytest.hookimpl(tryfirst=True)
+def pytest_runtest_setup(item):
+    os.environ["HDFE_COVERAGE_LINES"] = "1" if _scope(item.nodeid) in LINE_SCOPES else "0"
 
 
 def pytest_xdist_make_scheduler(config, log):
@@ -163,6 +201,8 @@ def _seconds(item):
 # test files come next, because they build their own benches and keep the
 # other workers busy until the top-level builds are done.
 def pytest_collection_modifyitems(config, items):
+    every = config.getoption("--hdfe-lines") == "all"
+    LINE_SCOPES.update(_scope(item.nodeid) for item in items if every or _test_id(item) in LINE_TESTS)
     groups = {}
     for index, item in enumerate(items):
         group = groups.setdefault(_scope(item.nodeid), {"first": index, "seconds": 0, "unit": False})
@@ -190,12 +230,14 @@ def pytest_collection_finish(session):
         return
     if os.environ.get("PYTEST_XDIST_WORKER", "gw0") != "gw0":
         return
-    builds = sorted({_build_of(item) for item in session.items if "sim" in item.fixturenames} - {None})
+    builds = {(_build_of(item), "1" if _scope(item.nodeid) in LINE_SCOPES or not hdfe_sim.coverage_on() else "0")
+              for item in session.items if "sim" in item.fixturenames and _build_of(item) is not None}
     folder = str(Path(__file__).resolve().parent)
-    for build in builds:
+    for build, lines in sorted(builds):
         code = f"import sys; sys.path.insert(0, {folder!r}); import hdfe_sim; hdfe_sim.prepare({build!r})"
         PREBUILDS.append(subprocess.Popen([sys.executable, "-c", code], stdout=subprocess.DEVNULL,
-                                          stderr=subprocess.DEVNULL, start_new_session=True))
+                                          stderr=subprocess.DEVNULL, start_new_session=True,
+                                          env={**os.environ, "HDFE_COVERAGE_LINES": lines}))
 
 
 def pytest_unconfigure(config):

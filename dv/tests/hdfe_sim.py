@@ -4,6 +4,7 @@ import fcntl
 import hashlib
 import os
 import re
+import resource
 import shutil
 import subprocess
 import uuid
@@ -77,7 +78,7 @@ INITIAL_ONLY = """\
 SLOW_TIMED_BYTES = 4_000_000
 # the wrappers of DPI imports land in the file of the initial blocks that call them
 INITIAL_TAGS = ("___eval_initial__", "____Vdpiimwrap_")
-MAKE_JOBS = int(os.environ.get("HDFE_MAKE_JOBS", os.cpu_count() or 8))
+MAKE_JOBS = int(os.environ.get("HDFE_MAKE_JOBS", len(os.sched_getaffinity(0))))
 
 RESP = {"OKAY": 0, "SLVERR": 2, "DECERR": 3}
 
@@ -134,6 +135,27 @@ def coverage_flags():
     return ["--coverage-line", "--coverage-user", str(COVERAGE_CONFIG)]
 
 
+# Line and branch counters double the run time of a top-level simulation.
+# With HDFE_COVERAGE_LINES=0, which conftest.py sets for the tests whose
+# points other tests hit, a test runs on a second top build that keeps the
+# assertions and cover points but has no such counters.
+def line_coverage():
+    return coverage_on() and os.environ.get("HDFE_COVERAGE_LINES", "1") == "1"
+
+
+def variant(build):
+    """Folder and coverage bench name of the top build that runs now."""
+    return f"{build}_cover" if coverage_on() and not line_coverage() else build
+
+
+def top_coverage_flags():
+    if line_coverage():
+        return coverage_flags()
+    if coverage_on():
+        return ["--coverage-user", str(COVERAGE_CONFIG)]
+    return []
+
+
 def run_label():
     """File-name form of the running test's id, so the data of each test can be told apart."""
     test = os.environ.get("PYTEST_CURRENT_TEST", "").rsplit(" (", 1)[0]
@@ -151,9 +173,9 @@ def coverage_plusargs(bench):
     return [f"+verilator+coverage+file+{folder / name}"]
 
 
-def coverage_digest():
+def coverage_digest(flags=None):
     """Build-cache key part of the coverage settings."""
-    flags = coverage_flags()
+    flags = coverage_flags() if flags is None else flags
     return repr(flags).encode() + (COVERAGE_CONFIG.read_bytes() if flags else b"")
 
 
@@ -204,7 +226,7 @@ def _digest(build, incdirs, sources):
     digest = hashlib.sha256()
     digest.update(repr((build, BUILDS[build], VERILATOR_FLAGS, OPT_RULES, INITIAL_ONLY, SLOW_TIMED_BYTES,
                           INITIAL_TAGS)).encode())
-    digest.update(coverage_digest())
+    digest.update(coverage_digest(top_coverage_flags()))
     files = list(sources) + tb_files() + sorted(TB_DIR.glob("*.svh")) + tb_cpp_files()
     for folder in incdirs:
         if folder.is_dir():
@@ -222,14 +244,15 @@ def prepare(build="large"):
     """Builds the testbench for one build once and returns the binary."""
     if build not in BUILDS:
         raise ValueError(f"unknown build {build}")
-    if build in _BUILT:
-        return _BUILT[build]
+    name = variant(build)
+    if name in _BUILT:
+        return _BUILT[name]
     incdirs, sources = filelist()
     digest = _digest(build, incdirs, sources)
-    folder = SIM_DIR / build
+    folder = SIM_DIR / name
     folder.mkdir(parents=True, exist_ok=True)
     binary = folder / f"obj_{digest}" / "Vhdfe_tb"
-    with open(SIM_DIR / f"{build}.lock", "w") as lock:
+    with open(SIM_DIR / f"{name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         if not binary.exists():
             _compile(build, digest, incdirs, sources, folder)
@@ -239,7 +262,7 @@ def prepare(build="large"):
         for old in objects[3:]:
             if old != binary.parent:
                 shutil.rmtree(old, ignore_errors=True)
-    _BUILT[build] = binary
+    _BUILT[name] = binary
     return binary
 
 
@@ -247,13 +270,14 @@ def _compile(build, digest, incdirs, sources, folder):
     obj = folder / f"obj_{digest}"
     scratch = folder / f"tmp_{digest}"
     shutil.rmtree(scratch, ignore_errors=True)
-    command = ["verilator", *VERILATOR_FLAGS, *coverage_flags(), "-Mdir", str(scratch), "-o", "Vhdfe_tb"]
+    command = ["verilator", *VERILATOR_FLAGS, *top_coverage_flags(), "-Mdir", str(scratch), "-o", "Vhdfe_tb"]
     command += [f"-G{name}={value}" for name, value in BUILDS[build].items()]
     command += [f"-I{source_name(d)}" for d in incdirs] + [f"-I{source_name(TB_DIR)}"]
     testbench = tb_files()
     command += [source_name(path) for path in [testbench[0], *sources, *testbench[1:]]]
     command += [str(path) for path in tb_cpp_files()]
     log = folder / f"build_{digest}.log"
+    start = resource.getrusage(resource.RUSAGE_CHILDREN)
     with open(log, "w") as out:
         result = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
         if result.returncode == 0:
@@ -263,6 +287,9 @@ def _compile(build, digest, incdirs, sources, folder):
             out.flush()
             result = subprocess.run(["make", "-C", str(scratch), "-f", "Vhdfe_tb.mk", "-f", rules.name,
                                      "-j", str(MAKE_JOBS)], stdout=out, stderr=subprocess.STDOUT)
+        end = resource.getrusage(resource.RUSAGE_CHILDREN)
+        cpu = end.ru_utime + end.ru_stime - start.ru_utime - start.ru_stime
+        out.write(f"build of {variant(build)}: {cpu:.0f} CPU seconds\n")
     if result.returncode != 0 or not (scratch / "Vhdfe_tb").exists():
         tail = "\n".join(log.read_text().splitlines()[-40:])
         raise BuildError(f"verilator build {build} failed, see {log}\n{tail}")
@@ -396,7 +423,7 @@ def run(
     outdir.mkdir(parents=True, exist_ok=True)
     num_ant = BUILDS[build]["NUM_ANT"]
     args = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{seed}", f"+SEED={seed}"]
-    args += coverage_plusargs(f"top_{build}")
+    args += coverage_plusargs(f"top_{variant(build)}")
     files = {}
     if test is not None:
         args.append(f"+TEST={test}")
