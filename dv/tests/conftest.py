@@ -131,46 +131,45 @@ def pytest_xdist_make_scheduler(config, log):
 
 
 # Seconds of one test in the large and the small build, and of a whole unit
-# test file with its bench builds, from the durations of an instrumented run
-# of the whole suite with eight workers. Tests not listed are shorter.
+# test file with its bench builds. The top-level figures are the durations of
+# make test with four workers, where the tests run without line counters and
+# the first ones wait for their build. Tests not listed are shorter.
 SECONDS = {
-    "test_idle_dac": (2440, 540),
-    "test_idle_input": (2310, 475),
-    "test_loop_targets": (1080, 250),
-    "test_coef_region_after_abort": (570, 250),
-    "test_rollback_worse_update": (380, 150),
-    "test_halt_refusals": (375, 135),
-    "test_path_reset_on_flip": (360, 120),
-    "test_mode_written_in_run": (355, 125),
-    "test_rollback_limit_written_in_run": (355, 110),
-    "test_margin_written_in_run": (315, 100),
-    "test_bank_changed_while_disabled": (290, 90),
-    "test_halt_rollbacks": (290, 135),
-    "test_dr14_tone_refused": (290, 110),
-    "test_dr4_path_reset_mid_iteration": (270, 130),
-    "test_dr3_claim_through_flip": (270, 120),
-    "test_path_reset_in_evaluation": (260, 110),
-    "test_ceil_written_in_run": (245, 100),
-    "test_refusal_limit_written_in_run": (245, 85),
-    "test_halt_ceiling": (200, 80),
-    "test_accum_exponent": (195, 85),
-    "test_dr13_rollback_blocked_by_commit": (165, 85),
-    "test_abort_phases": (165, 90),
-    "test_halt_saturation": (110, 55),
-    "test_dr7_tables_during_processing": (105, 50),
-    "test_align_receiver": (55, 35),
-    "test_align_err": (55, 35),
-    "test_ccdf_matches_papr": (60, 60),
-    # measured without coverage on two workers. Only test_engine_reset_in_build ran in the large
-    # build, and the others are taken there at twice their small figure.
-    "test_engine_reset_in_build": (105, 55),
-    "test_engine_reset_flip_pending": (85, 42),
-    "test_mode_written_before_accumulation_ends": (155, 78),
-    "test_refusal_limit_written_before_solve": (115, 58),
-    "test_ceil_written_before_rollback_lands": (90, 44),
-    "test_rollback_limit_written_before_landing": (65, 33),
-    "test_margin_written_before_evaluation": (60, 30),
-    "test_ceil_written_before_evaluation": (55, 28),
+    "test_idle_dac": (720, 115),
+    "test_idle_input": (695, 115),
+    "test_loop_targets": (185, 60),
+    "test_coef_region_after_abort": (130, 40),
+    "test_engine_reset_in_build": (115, 30),
+    "test_mode_written_before_accumulation_ends": (110, 40),
+    "test_ceil_written_before_rollback_lands": (95, 25),
+    "test_rollback_worse_update": (90, 35),
+    "test_engine_reset_flip_pending": (85, 25),
+    "test_refusal_limit_written_before_solve": (85, 25),
+    "test_path_reset_on_flip": (85, 40),
+    "test_halt_refusals": (75, 30),
+    "test_mode_written_in_run": (75, 30),
+    "test_dr4_path_reset_mid_iteration": (70, 45),
+    "test_halt_rollbacks": (65, 30),
+    "test_rollback_limit_written_in_run": (65, 30),
+    "test_path_reset_in_evaluation": (60, 30),
+    "test_ceil_written_in_run": (55, 25),
+    "test_margin_written_in_run": (55, 30),
+    "test_rollback_limit_written_before_landing": (55, 20),
+    "test_margin_written_before_evaluation": (50, 20),
+    "test_dr3_claim_through_flip": (50, 25),
+    "test_bank_changed_while_disabled": (50, 25),
+    "test_ceil_written_before_evaluation": (50, 20),
+    "test_accum_exponent": (45, 15),
+    "test_dr14_tone_refused": (45, 25),
+    "test_refusal_limit_written_in_run": (45, 15),
+    "test_abort_phases": (40, 15),
+    "test_halt_saturation": (35, 10),
+    "test_dr7_tables_during_processing": (35, 10),
+    "test_halt_ceiling": (35, 20),
+    "test_dr13_rollback_blocked_by_commit": (30, 15),
+    "test_align_receiver": (15, 5),
+    "test_align_err": (10, 5),
+    "test_ccdf_matches_papr": (10, 5),
 }
 SHORT = 5
 UNIT_SECONDS = {
@@ -186,7 +185,7 @@ UNIT_SECONDS = {
 UNIT_SHORT = 60
 
 # groups at least this long start ahead of the unit tests
-CRITICAL = 1500
+CRITICAL = 500
 
 
 def _seconds(item):
