@@ -20,12 +20,25 @@ import hdfe_sim  # noqa: E402
 hdfe_sim.use_compiler_cache()
 
 
+# xdist's auto takes the machine's cores from psutil, not the ones this process may use
+def pytest_xdist_auto_num_workers(config):
+    if "PYTEST_XDIST_AUTO_NUM_WORKERS" in os.environ:
+        return None
+    return len(os.sched_getaffinity(0))
+
+
 def pytest_addoption(parser):
     parser.addoption(
         "--hdfe-build",
         default="both",
         choices=["both", "large", "small"],
         help="testbench builds to run",
+    )
+    parser.addoption(
+        "--hdfe-lines",
+        default="listed",
+        choices=["listed", "all"],
+        help="top-level tests that keep line and branch counters under HDFE_COVERAGE=1",
     )
 
 
@@ -70,6 +83,31 @@ def _scope(nodeid):
     return nodeid
 
 
+# line and branch counters
+# Top-level tests run on builds without line and branch counters unless
+# listed here, and a shared run keeps them if any test that reads it is
+# listed. The list was taken from make test with --hdfe-lines all added, by
+# dv/coverage/report.py --by-test build/coverage/tests.xml. It drops tests
+# longest first while the rest and the unit benches still hit every line
+# and branch point of the whole run, and each test left hits a point that
+# no other test left hits. The cover points stay on in every build.
+LINE_TESTS = {
+    "test_ctrl_axi.py::test_window[large-last-ctrl_axi_decode]": "decode error arm and the path's soft reset arms",
+    "test_ctrl_regs.py::test_access_rules[large]": "an arm of the output meter",
+    "test_ctrl_regs.py::test_script_streams[large-7]": "an arm of the overvoltage limit",
+}
+LINE_SCOPES = set()
+
+
+def _test_id(item):
+    return f"{item.path.name}::{item.name}"
+
+
+@pytest.hookimpl(tryfirst=True)
+def pytest_runtest_setup(item):
+    os.environ["HDFE_COVERAGE_LINES"] = "1" if _scope(item.nodeid) in LINE_SCOPES else "0"
+
+
 def pytest_xdist_make_scheduler(config, log):
     if config.getvalue("dist") != "loadgroup":
         return None
@@ -93,46 +131,45 @@ def pytest_xdist_make_scheduler(config, log):
 
 
 # Seconds of one test in the large and the small build, and of a whole unit
-# test file with its bench builds, from the durations of an instrumented run
-# of the whole suite with eight workers. Tests not listed are shorter.
+# test file with its bench builds. The top-level figures are the durations of
+# make test with four workers, where the tests run without line counters and
+# the first ones wait for their build. Tests not listed are shorter.
 SECONDS = {
-    "test_idle_dac": (2440, 540),
-    "test_idle_input": (2310, 475),
-    "test_loop_targets": (1080, 250),
-    "test_coef_region_after_abort": (570, 250),
-    "test_rollback_worse_update": (380, 150),
-    "test_halt_refusals": (375, 135),
-    "test_path_reset_on_flip": (360, 120),
-    "test_mode_written_in_run": (355, 125),
-    "test_rollback_limit_written_in_run": (355, 110),
-    "test_margin_written_in_run": (315, 100),
-    "test_bank_changed_while_disabled": (290, 90),
-    "test_halt_rollbacks": (290, 135),
-    "test_dr14_tone_refused": (290, 110),
-    "test_dr4_path_reset_mid_iteration": (270, 130),
-    "test_dr3_claim_through_flip": (270, 120),
-    "test_path_reset_in_evaluation": (260, 110),
-    "test_ceil_written_in_run": (245, 100),
-    "test_refusal_limit_written_in_run": (245, 85),
-    "test_halt_ceiling": (200, 80),
-    "test_accum_exponent": (195, 85),
-    "test_dr13_rollback_blocked_by_commit": (165, 85),
-    "test_abort_phases": (165, 90),
-    "test_halt_saturation": (110, 55),
-    "test_dr7_tables_during_processing": (105, 50),
-    "test_align_receiver": (55, 35),
-    "test_align_err": (55, 35),
-    "test_ccdf_matches_papr": (60, 60),
-    # measured without coverage on two workers. Only test_engine_reset_in_build ran in the large
-    # build, and the others are taken there at twice their small figure.
-    "test_engine_reset_in_build": (105, 55),
-    "test_engine_reset_flip_pending": (85, 42),
-    "test_mode_written_before_accumulation_ends": (155, 78),
-    "test_refusal_limit_written_before_solve": (115, 58),
-    "test_ceil_written_before_rollback_lands": (90, 44),
-    "test_rollback_limit_written_before_landing": (65, 33),
-    "test_margin_written_before_evaluation": (60, 30),
-    "test_ceil_written_before_evaluation": (55, 28),
+    "test_idle_dac": (720, 115),
+    "test_idle_input": (695, 115),
+    "test_loop_targets": (185, 60),
+    "test_coef_region_after_abort": (130, 40),
+    "test_engine_reset_in_build": (115, 30),
+    "test_mode_written_before_accumulation_ends": (110, 40),
+    "test_ceil_written_before_rollback_lands": (95, 25),
+    "test_rollback_worse_update": (90, 35),
+    "test_engine_reset_flip_pending": (85, 25),
+    "test_refusal_limit_written_before_solve": (85, 25),
+    "test_path_reset_on_flip": (85, 40),
+    "test_halt_refusals": (75, 30),
+    "test_mode_written_in_run": (75, 30),
+    "test_dr4_path_reset_mid_iteration": (70, 45),
+    "test_halt_rollbacks": (65, 30),
+    "test_rollback_limit_written_in_run": (65, 30),
+    "test_path_reset_in_evaluation": (60, 30),
+    "test_ceil_written_in_run": (55, 25),
+    "test_margin_written_in_run": (55, 30),
+    "test_rollback_limit_written_before_landing": (55, 20),
+    "test_margin_written_before_evaluation": (50, 20),
+    "test_dr3_claim_through_flip": (50, 25),
+    "test_bank_changed_while_disabled": (50, 25),
+    "test_ceil_written_before_evaluation": (50, 20),
+    "test_accum_exponent": (45, 15),
+    "test_dr14_tone_refused": (45, 25),
+    "test_refusal_limit_written_in_run": (45, 15),
+    "test_abort_phases": (40, 15),
+    "test_halt_saturation": (35, 10),
+    "test_dr7_tables_during_processing": (35, 10),
+    "test_halt_ceiling": (35, 20),
+    "test_dr13_rollback_blocked_by_commit": (30, 15),
+    "test_align_receiver": (15, 5),
+    "test_align_err": (10, 5),
+    "test_ccdf_matches_papr": (10, 5),
 }
 SHORT = 5
 UNIT_SECONDS = {
@@ -148,7 +185,7 @@ UNIT_SECONDS = {
 UNIT_SHORT = 60
 
 # groups at least this long start ahead of the unit tests
-CRITICAL = 1500
+CRITICAL = 500
 
 
 def _seconds(item):
@@ -163,6 +200,8 @@ def _seconds(item):
 # test files come next, because they build their own benches and keep the
 # other workers busy until the top-level builds are done.
 def pytest_collection_modifyitems(config, items):
+    every = config.getoption("--hdfe-lines") == "all"
+    LINE_SCOPES.update(_scope(item.nodeid) for item in items if every or _test_id(item) in LINE_TESTS)
     groups = {}
     for index, item in enumerate(items):
         group = groups.setdefault(_scope(item.nodeid), {"first": index, "seconds": 0, "unit": False})
@@ -190,12 +229,14 @@ def pytest_collection_finish(session):
         return
     if os.environ.get("PYTEST_XDIST_WORKER", "gw0") != "gw0":
         return
-    builds = sorted({_build_of(item) for item in session.items if "sim" in item.fixturenames} - {None})
+    builds = {(_build_of(item), "1" if _scope(item.nodeid) in LINE_SCOPES or not hdfe_sim.coverage_on() else "0")
+              for item in session.items if "sim" in item.fixturenames and _build_of(item) is not None}
     folder = str(Path(__file__).resolve().parent)
-    for build in builds:
+    for build, lines in sorted(builds):
         code = f"import sys; sys.path.insert(0, {folder!r}); import hdfe_sim; hdfe_sim.prepare({build!r})"
         PREBUILDS.append(subprocess.Popen([sys.executable, "-c", code], stdout=subprocess.DEVNULL,
-                                          stderr=subprocess.DEVNULL, start_new_session=True))
+                                          stderr=subprocess.DEVNULL, start_new_session=True,
+                                          env={**os.environ, "HDFE_COVERAGE_LINES": lines}))
 
 
 def pytest_unconfigure(config):
