@@ -727,10 +727,21 @@ column run in every simulation.
 Coverage
 --------
 
-``make test`` builds every top-level and unit bench with Verilator line
-and user coverage (``--coverage-line --coverage-user``, toggle coverage
-off), and every run writes its own data file under
-``build/coverage/data``, one folder per bench. ``dv/coverage/coverage.vlt``
+``make test`` builds every unit bench with Verilator line and user
+coverage (``--coverage-line --coverage-user``, toggle coverage off), and
+every run writes its own data file under ``build/coverage/data``, one
+folder per bench, named after the test that wrote it. Line and branch
+counters double the time of a top-level simulation, so the top-level
+tests run on builds that keep the assertions and the cover points but
+have no line or branch counters, except the tests listed in
+``LINE_TESTS`` of ``dv/tests/conftest.py``. The list was taken from a run
+with every top-level test on counters (pytest option ``--hdfe-lines
+all``) by ``dv/coverage/report.py --by-test``: it drops tests, longest
+first, while the rest and the unit benches still hit every line and
+branch point of that run, and each listed test hits a point that no
+other listed test or unit bench hits. The closed-loop tests hit no point
+of their own. A new top-level test runs without line counters until it
+is listed, so the list must be taken again when the tests change. ``dv/coverage/coverage.vlt``
 turns the line counters off in the testbench, the unit benches and the
 checkers, so only the files of ``rtl/hdfe.f`` carry them, while the
 checkers keep their cover points. The instrumented run is the test run,

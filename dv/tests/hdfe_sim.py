@@ -49,7 +49,7 @@ VERILATOR_FLAGS = [
     "--x-assign",
     "unique",
     "-j",
-    "0",
+    str(len(os.sched_getaffinity(0))),
     "--top-module",
     "hdfe_tb",
 ]
