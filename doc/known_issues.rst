@@ -127,6 +127,16 @@ points are given in ``doc/signoff.rst``.
      - Their 8,700 lines would warrant about 32 at the density of the first
        table. The draw was held at 16 to keep the mutant run inside the CI
        time.
+   * - Only three top-level tests run with line and branch counters, so a
+       line or branch that only a new or changed top-level test reaches is
+       not counted until ``LINE_TESTS`` in ``dv/tests/conftest.py`` is taken
+       again, and a point that only one of the three reaches is lost
+       quietly if that test changes, because ``make coverage`` enforces 90%
+       and not the set of points.
+     - The counters double a top-level simulation, and the closed-loop
+       tests hit no point of their own. The list is taken with pytest's
+       ``--hdfe-lines all`` and ``dv/coverage/report.py --by-test``
+       (``doc/verification.rst``, Coverage).
    * - The order in which ``make test`` hands out tests comes from a fixed
        table of durations in ``dv/tests/conftest.py``, measured once.
      - As tests change, the order gets worse but never wrong.

@@ -141,8 +141,8 @@ cells), and it runs ``make gate-synth`` first when the netlist is missing
 or older than the RTL or its synthesis script. ``syn/sta_top.tcl`` times
 it with OpenSTA at the slow corner against 2,712 ps, before placement,
 with ``syn/hdfe.sdc`` applied to ``hdfe_top``. As in the unit runs, the
-paths from ``rst_n`` and from the two soft reset registers are false
-paths.
+paths from ``rst_n`` are false paths, and so are those from the top's two
+soft reset registers, which no unit run holds.
 
 The units are the modules of ``SYN_UNITS`` and the glue modules
 ``hdfe_top``, ``hdfe_tx_path``, ``hdfe_adapt_engine``,
