@@ -302,15 +302,10 @@ def test_overpower_fire_in_reset(sim, offset):
     # the model's firing beat, from the whole stimulus as one segment
     record = bench.ants[ant]
     count = FIRE_AT + latency + 300
-    words = record.words[:count]
-    commits = bench.planned_commits(ant)[0]
-    path = hm.TxPath(bench.num_lut, pulses=bench.model_pulses(ant), luts=bench.model_luts(ant))
-    model = path.run(words, record.tuser[:count], commits, group=record.segments[0].group,
-                     bank=record.segments[0].bank, protection=hm.Protection(False, [], stop=None))
-    fires = list(path.output.fires)
+    model, fires = bench.unprotected_run(ant, count)
     assert fires, "the model does not fire"
     fire_beat = (2 * latency + fires[0]) // 2
-    model_beats = [int(beat) for beat in model.dac_beats(latency, len(words))]
+    model_beats = [int(beat) for beat in model.dac_beats(latency, count)]
     placed = fire_beat - offset
 
     bench.step(ant, count - record.count, wait=False)

@@ -477,16 +477,11 @@ def test_overpower_fire_meets_clear(sim, offset):
 
     record = bench.ants[ant]
     count = FIRE_AT + latency + 300
-    words = record.words[:count]
-    commits = bench.planned_commits(ant)[0]
-    path = hm.TxPath(bench.num_lut, pulses=bench.model_pulses(ant), luts=bench.model_luts(ant))
-    model = path.run(words, record.tuser[:count], commits, group=record.segments[0].group,
-                     bank=record.segments[0].bank, protection=hm.Protection(False, [], stop=None))
-    fires = list(path.output.fires)
+    model, fires = bench.unprotected_run(ant, count)
     assert fires, "the model does not fire"
 
     # the burst fires on more than one pair, and the clear meets the last of them
-    power = hm.sample_power(*hm.beat_parts(model.dac_beats(latency, len(words))))
+    power = hm.sample_power(*hm.beat_parts(model.dac_beats(latency, count)))
     window = np.convolve(power, np.ones(4, dtype=np.int64))[:len(power)]
     pairs = sorted({int(sample) // 2 for sample in np.nonzero(window >= THRESH * 4)[0]})
     assert pairs[0] == (2 * latency + fires[0]) // 2, "the first firing pair is not the model's fire"
@@ -560,6 +555,20 @@ def capture_prefix(script, folder, engine_mode=0):
     return [f"+OBS={folder / 'obs.txt'}", "+OBSLOOP", "+RUN=1", f"+SYMLEN={SYMBOL}"]
 
 
+def probe_capture(sim, engine_mode=0):
+    """Runs the capture prefix alone, returns its run arguments, the capture's start cycle c and the request mark."""
+    folder = sim.folder / "files"
+    folder.mkdir(parents=True, exist_ok=True)
+    probe = Script()
+    plusargs = capture_prefix(probe, folder, engine_mode=engine_mode)
+    probe.op(f"apb_poll 0x{REG_CAP_DONE:04x} 1 0xffffffff 30000")
+    probe.log("start", REG_CAP_TIME_LO)
+    result = sim.run(script=probe.lines, plusargs=plusargs, dac=False, outdir=sim.folder / "probe")
+    assert result.passed, result.summary()
+    mark = next(event for event in result.events("mark") if event.fields[0] == "request")
+    return folder, plusargs, logged(result, probe)["start"], mark
+
+
 def test_single_shot_at_capture_end(sim):
     """A single-shot write two cycles before, one cycle before and in the last busy cycle L of a capture.
 
@@ -569,16 +578,7 @@ def test_single_shot_at_capture_end(sim):
     the first write is cleared by the capture, and the other two ask for a
     second capture.
     """
-    folder = sim.folder / "files"
-    folder.mkdir(parents=True, exist_ok=True)
-    probe = Script()
-    plusargs = capture_prefix(probe, folder)
-    probe.op(f"apb_poll 0x{REG_CAP_DONE:04x} 1 0xffffffff 30000")
-    probe.log("start", REG_CAP_TIME_LO)
-    result = sim.run(script=probe.lines, plusargs=plusargs, dac=False, outdir=sim.folder / "probe")
-    assert result.passed, result.summary()
-    start = logged(result, probe)["start"]
-    mark = next(event for event in result.events("mark") if event.fields[0] == "request")
+    folder, plusargs, start, mark = probe_capture(sim)
     last = start + CAP_BEATS
     assert last - mark.time > 100, "the capture ends too soon after the request to place a write"
 
@@ -638,16 +638,7 @@ def test_run_start_meets_writes(sim):
     write in S is taken, one in S + 1 meets the run and is refused. Every
     run is ended by the engine soft reset once ENG_STATUS has been read.
     """
-    folder = sim.folder / "files"
-    folder.mkdir(parents=True, exist_ok=True)
-    probe = Script()
-    plusargs = capture_prefix(probe, folder, engine_mode=1)
-    probe.op(f"apb_poll 0x{REG_CAP_DONE:04x} 1 0xffffffff 30000")
-    probe.log("start", REG_CAP_TIME_LO)
-    result = sim.run(script=probe.lines, plusargs=plusargs, dac=False, outdir=sim.folder / "probe")
-    assert result.passed, result.summary()
-    start = logged(result, probe)["start"]
-    mark = next(event for event in result.events("mark") if event.fields[0] == "request")
+    folder, plusargs, start, mark = probe_capture(sim, engine_mode=1)
     run_start = start + CAP_BEATS
 
     coef = regs.ant_reg(0, REG_COEF_MAP)

@@ -35,6 +35,15 @@ class ProtBench(db.Bench):
             q_part = int(round(BIG * np.sin(angle)))
             ant.words[first + offset] = int(hm.join_words(i_part, q_part))
 
+    def unprotected_run(self, number, count):
+        """Model of an antenna's first count input samples with protection off, and the samples it fires on."""
+        record = self.ants[number]
+        path = hm.TxPath(self.num_lut, pulses=self.model_pulses(number), luts=self.model_luts(number))
+        model = path.run(record.words[:count], record.tuser[:count], self.planned_commits(number)[0],
+                         group=record.segments[0].group, bank=record.segments[0].bank,
+                         protection=hm.Protection(False, [], stop=None))
+        return model, list(path.output.fires)
+
     def goto(self, number, count):
         left = count - self.ants[number].count
         if left < 0:
