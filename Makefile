@@ -31,7 +31,7 @@ SYN_UNITS ?= hdfe_ne_accum hdfe_solver hdfe_lut_builder hdfe_align hdfe_dpd_actu
   hdfe_axi_window hdfe_obs_capture hdfe_obs_sched hdfe_tx_output hdfe_apb_regs \
   hdfe_commit_engine hdfe_tx_ingress
 
-.PHONY: all lint lint-large lint-small test elab synth pnr mutants papr aclr regs ci clean
+.PHONY: all lint lint-large lint-small test elab synth pnr pnr-src mutants papr aclr regs ci clean
 
 all: lint test elab
 
@@ -91,6 +91,7 @@ PNR_WORK   := $(abspath $(PNR_DIR)/work)
 PNR_JOBS   ?= 3
 PNR_LIMIT  ?= 150m
 PNR_CORES  ?= 1
+PNR_SRC    ?= $(PNR_DIR)/src
 PNR_LAYOUTS ?= hdfe_tx_ingress hdfe_commit_engine hdfe_obs_sched hdfe_adapt_ctrl \
   hdfe_adapt_ctrl_mem hdfe_adapt_regs hdfe_adapt_mat hdfe_axi_window hdfe_apb_regs \
   hdfe_lut_builder hdfe_polar_clip hdfe_hb_interp hdfe_dpd_lut_lane hdfe_dpd_mag \
@@ -103,23 +104,27 @@ GATE_UNIT_LAYOUTS ?= hdfe_tx_ingress hdfe_commit_engine hdfe_obs_sched hdfe_adap
 pnr_unit = $(word 1,$(subst ., ,$1))
 pnr_size = $(or $(word 2,$(subst ., ,$1)),large)
 
-pnr:
-	rm -rf $(PNR_DIR)/src
-	mkdir -p $(PNR_DIR)/src
-	cp -r rtl syn $(PNR_DIR)/src/
+pnr: pnr-src
 	-$(MAKE) -k -j $(PNR_JOBS) $(addprefix pnr-,$(PNR_LAYOUTS))
 	set -o pipefail; python3 syn/pnr_report.py $(PNR_WORK) $(PNR_LAYOUTS) | tee $(PNR_DIR)/summary.txt
+
+# A layout started on its own takes its sources from PNR_SRC, so a later
+# copy does not change the sources of a layout that is still running.
+pnr-src:
+	rm -rf $(PNR_SRC)
+	mkdir -p $(PNR_SRC)
+	cp -r rtl syn $(PNR_SRC)/
 
 pnr-%:
 	mkdir -p $(PNR_DIR)/log
 	rm -rf $(PNR_WORK)/*/asap7/$(call pnr_unit,$*)/$(call pnr_size,$*)
-	timeout $(PNR_LIMIT) $(MAKE) -j 1 -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath $(PNR_DIR)/src/syn/config.mk) \
+	timeout $(PNR_LIMIT) $(MAKE) -j 1 -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath $(PNR_SRC)/syn/config.mk) \
 	  HDFE_UNIT=$(call pnr_unit,$*) HDFE_SIZE=$(call pnr_size,$*) FLOW_VARIANT=$(call pnr_size,$*) \
 	  NUM_CORES=$(PNR_CORES) WORK_HOME=$(PNR_WORK) > $(PNR_DIR)/log/$*.log 2>&1
 	HDFE_RESULTS=$(PNR_WORK)/results/asap7/$(call pnr_unit,$*)/$(call pnr_size,$*) \
 	  HDFE_REPORTS=$(PNR_WORK)/reports/asap7/$(call pnr_unit,$*)/$(call pnr_size,$*) \
 	  HDFE_MACROS="$(SYN_MACROS)" FLOW_HOME=$(FLOW_HOME) \
-	  openroad -no_init -no_splash -exit $(PNR_DIR)/src/syn/pnr_sta.tcl > $(PNR_DIR)/log/$*_sta.log 2>&1
+	  openroad -no_init -no_splash -exit $(PNR_SRC)/syn/pnr_sta.tcl > $(PNR_DIR)/log/$*_sta.log 2>&1
 
 # gate-level test of the top at the smallest parameter set
 GATE_DIR     ?= $(BUILD)/gate

@@ -88,3 +88,11 @@ export CORE_UTILIZATION = $(or $(HDFE_CORE_UTIL_$(HDFE_UNIT)),40)
 export PLACE_DENSITY    = 0.5
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
+
+# The LUT builder's accumulator macro is clocked 24 ps after the registers
+# that drive its write address, and with the default margin the hold repair
+# on global-route parasitics left those paths 11.7 ps short at the BC corner
+# after the detailed route. Its hold repair is therefore run to 25 ps.
+HDFE_HOLD_MARGIN_hdfe_lut_builder := 25
+
+export HOLD_SLACK_MARGIN = $(or $(HDFE_HOLD_MARGIN_$(HDFE_UNIT)),0)

@@ -2,8 +2,9 @@
 """Summary of the layout runs.
 
 Fails when a layout's report or one of its lines is missing, or when a
-layout has an unrouted net, a router DRC violation or negative setup or
-hold slack at either corner.
+layout has an unrouted net, a router DRC violation, a max-slew or
+max-capacitance violation or negative setup or hold slack at either
+corner.
 """
 import argparse
 import re
@@ -20,6 +21,7 @@ SUMMARY_KEYS = (
     "core_area",
     "design_area",
 ) + tuple(f"{check}_slack_{corner}" for corner in CORNERS for check in ("setup", "hold"))
+LIMIT_KEYS = tuple(f"max_{check}_violations_{corner}" for check in ("slew", "capacitance") for corner in CORNERS)
 
 
 class ReportError(RuntimeError):
@@ -39,7 +41,7 @@ def summary(text, path):
         if len(words) != 2:
             raise ReportError(f"unparsed line in {path}: {line!r}")
         values[words[0]] = float(words[1])
-    for key in SUMMARY_KEYS:
+    for key in SUMMARY_KEYS + LIMIT_KEYS:
         if key not in values:
             raise ReportError(f"no {key} in {path}")
     return values
@@ -94,6 +96,9 @@ def layout_report(work, layout):
     for key in SUMMARY_KEYS:
         if "slack" in key and values[key] < 0:
             problems.append(f"{key} {values[key]:.1f} ps")
+    for key in LIMIT_KEYS:
+        if values[key] > 0:
+            problems.append(f"{values[key]:.0f} {key}")
 
     utilization = 100 * values["design_area"] / values["core_area"]
     row = [
@@ -104,7 +109,9 @@ def layout_report(work, layout):
         f"{utilization:.1f}",
     ]
     row += [f"{values[f'{check}_slack_{corner}']:.1f}" for corner in CORNERS for check in ("setup", "hold")]
-    row += [f"{values['unrouted_nets']:.0f}", str(drc), f"{minutes:.0f}", f"{memory:.1f}"]
+    row += [f"{values['unrouted_nets']:.0f}", str(drc)]
+    row += [f"{values[key]:.0f}" for key in LIMIT_KEYS]
+    row += [f"{minutes:.0f}", f"{memory:.1f}"]
     return row, problems
 
 
@@ -116,7 +123,9 @@ def main():
 
     header = ["layout", "cells", "macros", "area um2", "util %"]
     header += [f"{check} {corner}" for corner in CORNERS for check in ("setup", "hold")]
-    header += ["unrouted", "DRC", "minutes", "peak GB"]
+    header += ["unrouted", "DRC"]
+    header += [f"{check} {corner}" for check in ("slew", "cap") for corner in CORNERS]
+    header += ["minutes", "peak GB"]
     print("\t".join(header))
 
     failed = False

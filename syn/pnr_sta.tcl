@@ -2,6 +2,14 @@
 set results $::env(HDFE_RESULTS)
 set reports $::env(HDFE_REPORTS)
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+file delete $reports/pnr_summary.txt
+
+proc read_file {path} {
+  set file [open $path]
+  set text [read $file]
+  close $file
+  return $text
+}
 
 # the library versions the platform configuration names
 define_corners WC BC
@@ -43,6 +51,23 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 
+# slew and load limits, one violator per line of each report
+foreach check {slew capacitance} {
+  set found 0
+  foreach corner {WC BC} {
+    set report $reports/pnr_max_${check}_$corner.txt
+    report_check_types -max_$check -violators -scenes $corner > $report
+    set violations($check,$corner) [regexp -all {\(VIOLATED\)} [read_file $report]]
+    incr found $violations($check,$corner)
+  }
+
+  # the reports must agree with the count over both corners
+  if {($found == 0) != ([sta::max_${check}_violation_count] == 0)} {
+    puts "max $check violators in the reports do not match the count"
+    exit 1
+  }
+}
+
 set summary [open $reports/pnr_summary.txt w]
 puts $summary "clock_period [get_property [get_clocks clk] period]"
 puts $summary "cells $cells"
@@ -54,6 +79,11 @@ puts $summary "design_area [format %.1f [expr {[rsz::design_area] * 1e12}]]"
 foreach corner {WC BC} {
   puts $summary "setup_slack_$corner [format %.1f [sta::worst_slack -corner $corner -max]]"
   puts $summary "hold_slack_$corner [format %.1f [sta::worst_slack -corner $corner -min]]"
+}
+foreach check {slew capacitance} {
+  foreach corner {WC BC} {
+    puts $summary "max_${check}_violations_$corner $violations($check,$corner)"
+  }
 }
 close $summary
 
