@@ -93,7 +93,7 @@ PNR_LIMIT  ?= 150m
 PNR_CORES  ?= 1
 PNR_SRC    ?= $(PNR_DIR)/src
 PNR_LAYOUTS ?= hdfe_tx_ingress hdfe_commit_engine hdfe_obs_sched hdfe_adapt_ctrl \
-  hdfe_adapt_ctrl_mem hdfe_adapt_regs hdfe_adapt_mat hdfe_axi_window hdfe_apb_regs \
+  hdfe_adapt_ctrl_mem hdfe_adapt_regs hdfe_adapt_mat hdfe_axi_window hdfe_apb_regs.small \
   hdfe_lut_builder hdfe_polar_clip hdfe_hb_interp hdfe_dpd_lut_lane hdfe_dpd_mag \
   hdfe_obs_capbuf hdfe_solver_cmac hdfe_out_trim hdfe_align_corr hdfe_ne_lane hdfe_cfr_gen
 

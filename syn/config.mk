@@ -78,13 +78,15 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # The AXI window's memory ports give it 3,170 pins, the engine registers
-# 2,930 and the register file's setting outputs 7,390, more than the edge of
-# a core at 40% holds, so their cores are made larger.
-HDFE_CORE_UTIL_hdfe_axi_window := 25
-HDFE_CORE_UTIL_hdfe_apb_regs   := 11
-HDFE_CORE_UTIL_hdfe_adapt_regs := 30
+# 2,930 and the register file's setting outputs 7,390 (4,274 in the small
+# build), more than the edge of a core at 40% holds, so their cores are made
+# larger. A setting for one build size names the size after the unit.
+HDFE_CORE_UTIL_hdfe_axi_window      := 25
+HDFE_CORE_UTIL_hdfe_apb_regs        := 11
+HDFE_CORE_UTIL_hdfe_apb_regs_small  := 15
+HDFE_CORE_UTIL_hdfe_adapt_regs      := 30
 
-export CORE_UTILIZATION = $(or $(HDFE_CORE_UTIL_$(HDFE_UNIT)),40)
+export CORE_UTILIZATION = $(or $(HDFE_CORE_UTIL_$(HDFE_UNIT)_$(HDFE_SIZE)),$(HDFE_CORE_UTIL_$(HDFE_UNIT)),40)
 export PLACE_DENSITY    = 0.5
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
