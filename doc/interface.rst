@@ -91,7 +91,8 @@ protection, QoS, region or user signals.
    * - ``s_axis_obs_tvalid``, ``s_axis_obs_tready``
      - in, out
      - 1
-     - observation handshake
+     - observation handshake, ``tready`` low in a hardware or engine reset
+       and in the cycle after it and high otherwise
    * - ``obs_ant_sel``
      - out
      - 2
@@ -291,8 +292,9 @@ beats after a reset carry zeros.
 
 Every sample carries a start-of-symbol bit (from ``tuser``), a
 start-of-slot bit (set on the first start of symbol accepted at or after a
-``slot_strobe``) and two token bits down the whole path. On the 737.28
-Msps side these ride on the earlier sample of a pair.
+``slot_strobe``) and three token bits (token, flip and forced token) down
+the whole path. On the 737.28 Msps side these ride on the earlier sample
+of a pair.
 
 Registers
 ---------
@@ -402,9 +404,10 @@ Global registers
        or the request was malformed
      - ``HDFE_IRQ_REFUSE_LSB``
    * - 11:8
-     - flip refused (software flip bit while the engine owns the banks, an
-       engine flip refused at once or at landing, or a pending engine flip
-       dropped by a path soft reset or an owner change)
+     - flip refused (software flip bit while the engine owns the banks or
+       the LUT port holds a write, an engine flip refused at once or at
+       landing, or a pending engine flip dropped by a path soft reset or an
+       owner change)
      - ``HDFE_IRQ_FLIPREF_LSB``
    * - 15:12
      - commit landed
@@ -511,7 +514,8 @@ Antenna a's block starts at 0x1000 + 0x400 a.
    * - 0x124
      - ``GAP_COUNT``
      - RO
-     - cycles after the first accepted sample with the input buffer empty
+     - cycles after the first accepted sample with the input buffer empty,
+       not counting the cycles of a path reset
    * - 0x128
      - ``CFR1_MISS``
      - RO
@@ -761,7 +765,7 @@ Observation registers
    * - 0x0408
      - ``OBS_STATUS``
      - RO
-     - 0 capture running, 1 buffer holds a finished capture, 2 held
+     - 0 capture busy, 1 buffer holds a finished capture, 2 held
        (bit 1 and ``OBS_CTRL`` bit 2), 3 TDD pattern aligned, 5:4 antenna selected, 6 a slot label has
        been lost (sticky)
    * - 0x040C
@@ -826,18 +830,27 @@ antenna whose input stops or whose DAC holds ``tready`` low is therefore
 skipped, and a capture that waits for it is given up, until its samples
 flow again (see the observation chapter for the exact cycles).
 
+A capture that starts in cycle c (the cycle whose time count ``CAP_TIME``
+records) with coarse observation delay D takes its last observation beat
+in cycle c + D + 8191, its last sample cycle. It checks every beat one
+cycle after the beat arrives, so ``OBS_STATUS`` bit 0 reads one from
+cycle c + 1 to c + D + 8192, its last busy cycle. A capture that is not
+discarded finishes in its last busy cycle, and ``OBS_STATUS`` bit 1 reads
+one from the next cycle (see the observation chapter).
+
+``OBS_STATUS`` bit 1 is set when a capture finishes and cleared when a
+capture starts or the bus writes the capture buffer.
+
 ``OBS_STATUS`` bit 6 is set when any antenna loses a slot label, in the
 same edge as ``IRQ_STATUS`` bit 30. It is cleared by the hardware reset
 and by writing one to ``OBS_CTRL`` bit 3. A loss in the cycle of that
 write leaves the bit set. The engine soft reset does not clear it.
 
 A single-shot request is taken in the cycle after the ``OBS_CTRL`` write
-and stays pending until a capture finishes. The last cycle of a capture
-that finishes is the last cycle in which ``OBS_STATUS`` bit 0 reads one,
-and bit 1 reads one from the next cycle. The capture clears a request
-taken before its last cycle. A request taken in the last cycle or later
-stays pending, so a write in the cycle before the last cycle of a
-capture, or in the last cycle, asks for another capture.
+and stays pending until a capture finishes. The capture clears a request
+taken before its last busy cycle. A request taken in the last busy cycle
+or later stays pending, so a write in the cycle before the last busy
+cycle, or in the last busy cycle itself, asks for another capture.
 
 Adaptation engine registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1159,7 +1172,74 @@ bit, ``_LSB`` for the lowest bit of a field and ``_W`` for its width.
      - AXI4 response codes, the burst type and the beat size served
 
 The other definitions in the header are widths and constants of the
-design and are not part of the register map.
+design. They are not part of the register map, and their values are given
+in the chapters named with them. Some of them also fall under a prefix
+above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - prefix
+     - contents
+   * - ``HDFE_SAMPLE_W``, ``HDFE_CPLX_W``, ``HDFE_DAC_W``, ``HDFE_OBS_W``,
+       ``HDFE_TIME_W``
+     - widths of one sample part, a complex sample, a DAC or observation
+       beat and the time count (`Sample formats`_, `Ports`_)
+   * - ``HDFE_APB_``, ``HDFE_AXI_ADDR_W``, ``HDFE_AXI_DATA_W``,
+       ``HDFE_AXI_STRB_W``
+     - widths of the bus ports (`Ports`_)
+   * - ``HDFE_SB_``
+     - the sideband bits of a sample (start of symbol, start of slot,
+       token, flip and forced token) and their number
+       (``doc/architecture.rst``)
+   * - ``HDFE_TGT_ADDR_W``, ``HDFE_CAP_WORDS``, ``HDFE_PULSE_WORDS``,
+       ``HDFE_LUT_WORDS``
+     - word index width of a window target port, and the 128-bit words of
+       the capture buffer, of the pulse banks of one antenna and of the LUT
+       banks of one antenna (`Memory window`_)
+   * - ``HDFE_CAP_SAMPLES``, ``HDFE_CAP_MACRO_``, ``HDFE_CAP_RD_W``
+     - samples of each capture signal, words and width of a capture buffer
+       macro, and the word address width of one signal on the engine's read
+       port (``doc/observation.rst``)
+   * - ``HDFE_CFR_GENS``, ``HDFE_PULSE_TAPS``, ``HDFE_PULSE_CENTRE``,
+       ``HDFE_PULSE_MEM_WORDS``
+     - generators of a CFR stage, taps of a pulse, its centre tap and the
+       words of a pulse memory macro in use (``doc/cfr.rst``)
+   * - ``HDFE_LUT_ENTRIES``, ``HDFE_LUT_INDEX_W``, ``HDFE_LUT_FRAC_W``,
+       ``HDFE_DPD_WINDOW``, ``HDFE_DPD_CENTRE``, ``HDFE_DELAY_PAIR_W``
+     - entries of a LUT, entry and fraction bits of the LUT index, the
+       delay window and its centre tap, and the bits of one (m, e) delay
+       pair (``doc/datapath.rst``)
+   * - ``HDFE_POWER_W``, ``HDFE_POWER_SUM_W``, ``HDFE_METER_SNAP_W``,
+       ``HDFE_OVP_SHUT_DELAY``, ``HDFE_OVP_SHUT_STEP``
+     - widths of a sample power, of the window sum and of the meter
+       snapshot, and the delay and gain step of the shutdown ramp
+       (``doc/datapath.rst``)
+   * - ``HDFE_GRP_WORDS``, ``HDFE_GRP_W``, ``HDFE_GRP_MAPPED``,
+       ``HDFE_GRP_PROT_MAPPED``, ``HDFE_ANT_COUNTERS``,
+       ``HDFE_ADAPT_STAT_REGS``, ``HDFE_CCDF_BINS``, ``HDFE_DL_SLOTS``,
+       ``HDFE_SYMBOLS_PER_SLOT``, ``HDFE_TAG_LEAD``, ``HDFE_OBS_TAP_IDLE``
+     - counts of this chapter: settings group words with the reserved ones
+       and the group width, group words without and with the protection
+       settings, path counters, adaptation status registers, CCDF counters,
+       downlink pattern slots, symbols a slot, the tag lead and the idle
+       limit of the observation schedule
+   * - ``HDFE_FP_``, ``HDFE_Z_``, ``HDFE_STREAM_``, ``HDFE_LAG_SPAN``,
+       ``HDFE_CORR_SAMPLES``, ``HDFE_EV_``
+     - FP32 width and the adder and multiplier latencies, width and
+       fraction bits of the normalized stream sample z, samples of the
+       engine stream and its first u sample, the lag span and correlation
+       length of the alignment, and the engine events in the order of
+       ``IRQ_STATUS`` bits 26 to 29 (``doc/adaptation.rst``,
+       ``doc/alignment.rst``, ``doc/solver.rst``)
+   * - ``HDFE_NE_``
+     - widths of the accumulator (``doc/accumulator.rst``)
+   * - ``HDFE_ALIGN_``
+     - widths, operation codes and constants of the alignment unit
+       (``doc/alignment.rst``)
+   * - ``HDFE_LUT_POWERS``, ``HDFE_LUT_FRAC``, ``HDFE_LUT_TABLE_WORDS``
+     - powers, entry fraction bits and bus words of one table of the LUT
+       builder (``doc/adaptation.rst``)
 
 Commits
 -------
@@ -1486,6 +1566,44 @@ memory therefore alternate beat by beat, one read and one write every
 four cycles on the capture buffer, every six on the pulse banks, every
 ten on the LUT banks and every three on the matrix memory.
 
+The LUT banks of an antenna have a second requester, the LUT builder,
+which reads the capture's bank and writes the idle bank during a build
+(see ``doc/adaptation.rst``). The LUT port serves one request at a time,
+from the bus or the builder. When a bus beat and a builder request wait
+together in a cycle in which the port is free, the port serves the
+requester other than the one it served last. The turn passes with every
+request served, not only with those that met another. Until the port
+has served its first request after ``rst_n`` the bus goes first, and the
+soft resets do not change the turn. Neither requester is held off for more than one request
+of the other.
+
+The builder leaves the port free for one cycle after each read response
+and for two cycles after each write response, so the pace table above
+does not hold for the bus during a build. With a bus beat waiting in
+every cycle the bus is served at the pace below. While the builder
+evaluates and has no request waiting, the pace table above holds.
+
+.. list-table:: Pace of the LUT banks of one antenna during a build
+   :header-rows: 1
+
+   * - memory
+     - read beats
+     - write beats
+   * - LUT banks while the builder reads a LUT of the capture's bank
+     - one every fourth cycle
+     - one every fourth cycle
+   * - LUT banks while the builder writes a LUT of the idle bank
+     - one every tenth cycle
+     - one every tenth cycle
+
+Bus writes during a build are refused at their first check, because the
+engine owns the banks, so they take the same two cycles as a read. The
+beats of the two channels share the bus turns and alternate between
+themselves as described above. The builder takes one read every fourth
+cycle instead of every third while bus beats wait, and its writes keep
+their pace of one every tenth cycle, because each bus beat is served in
+the two free cycles that follow a builder write.
+
 A read beat is answered, response and data, from the state of its memory
 in the cycle in which the memory takes it. When the read channel is idle,
 ``rready`` is held high and no write beat waits for the same memory, the
@@ -1515,8 +1633,8 @@ Ownership decides the remaining responses:
        selects the bank, no generator reads it and no token of the antenna
        is in flight
    * - capture buffer
-     - only while no capture starts or runs and no processing runs
-     - only while no capture starts or runs and no processing runs
+     - only while no capture starts or is busy and no processing runs
+     - only while no capture starts or is busy and no processing runs
    * - matrix and coefficients
      - only while no processing runs, one beat every second cycle
      - never
@@ -1751,6 +1869,15 @@ Where requests meet
    * - path soft reset, owner change or a commit without a flip while the
        LUT port holds a write that passed both checks
      - the write completes with OKAY
+   * - bus beat and builder request waiting for the LUT port of one
+       antenna in one cycle
+     - the port serves the requester that it did not serve last, the bus
+       if it has served no request since ``rst_n``, and the other waits
+       (see `Memory window`_)
+   * - bus read of a LUT bank word that the LUT builder writes
+     - the order is free, per beat: the port serves one of them first, so
+       the read returns the four entries from before the write or the four
+       written
    * - bus write to a LUT bank of an antenna whose engine flip waits for
        samples (bank claim held)
      - refused (SLVERR), because the engine owns the banks
@@ -1823,20 +1950,68 @@ Where requests meet
        ``OBS_STATUS`` bit 0 or ``ENG_STATUS`` bit 0 is set. A beat taken before cycle c answers
        OKAY with data from before the capture, so a burst that meets a
        start answers OKAY on its first beats and SLVERR on the rest. A run
-       that processes the capture starts in cycle c + D + 8192 (D the
-       coarse observation delay), the cycle after the capture's last cycle,
-       because the capture checks and writes each observation beat one
-       cycle after it arrives. ``OBS_STATUS`` bit 0 is still set in that
-       cycle and falls as ``ENG_STATUS`` bit 0 rises, so the refusal does
-       not pause between the two
+       that processes the capture starts in the capture's last busy cycle
+       c + D + 8192 (D the coarse observation delay), the cycle after its
+       last sample cycle. ``OBS_STATUS`` bit 0 is still set in that cycle
+       and falls as ``ENG_STATUS`` bit 0 rises, so the refusal does not
+       pause between the two
    * - bus read of the matrix or coefficients in the cycle a run starts or
        later
      - a beat that the memory takes up to and including the start cycle
-       (the cycle before ``ENG_STATUS`` bit 0 rises, cycle c + D + 8192 of
-       the capture that the run processes) answers OKAY with both entries
-       from before the run, which writes nothing before its accumulation.
+       (the cycle before ``ENG_STATUS`` bit 0 rises, which is the last busy
+       cycle c + D + 8192 of the capture that the run processes) answers
+       OKAY with both entries from before the run, which writes nothing
+       before its accumulation.
        Every beat taken while ``ENG_STATUS`` bit 0 is set is refused
        (SLVERR)
+   * - bus write to the capture buffer meeting the start of a capture
+     - a write beat is refused (SLVERR) if the buffer takes it in the start
+       cycle c of a capture or in a cycle in which ``OBS_STATUS`` bit 0 or
+       ``ENG_STATUS`` bit 0 is set. A beat taken in any other cycle is
+       written, and no capture starts in the two cycles after the buffer
+       takes it, so a downlink symbol start in those cycles is passed over.
+       The write clears ``OBS_STATUS`` bit 1
+   * - ``OBS_CTRL``, ``OBS_ANT_CTRL``, ``OBS_SETTLE``, ``DL_PATTERN`` or
+       ``TDD_T0`` written while a capture runs
+     - the capture runs on with the coarse delay of its start cycle.
+       Clearing continuous mode or the antenna's enable bit does not stop
+       it, and hold acts when it finishes. ``OBS_SETTLE`` is taken at each
+       pick and a ``DL_PATTERN`` word in the cycle before each symbol start
+       at the tap, so a later symbol start of the capture that the new
+       pattern makes not downlink discards it with reason 5. ``TDD_T0``
+       acts only until the slot counter is aligned (see the observation
+       chapter)
+   * - ``TDD_CTRL`` written while the slot counter runs
+     - a slot strobe in the cycle of the write or later counts with the new
+       length N, and a strobe in an earlier cycle with the old one. The
+       counter keeps its value up to the next strobe, so the slot that is
+       open keeps its index, also one at or past the new N, and its symbols
+       are judged by that slot's ``DL_PATTERN`` word. The next strobe wraps
+       a counter at or past the new N - 1 to 0. The counter is not
+       realigned to ``TDD_T0``, so after such a wrap pattern slot 0 starts
+       at that strobe (see the observation chapter). A capture that runs
+       meanwhile goes on, and is discarded with reason 5 at a later symbol
+       start that the new slot indices make not downlink
+   * - ``TDD_T0_LO`` or ``TDD_T0_HI`` written while the slot counter is
+       not aligned
+     - a slot strobe is compared with ``TDD_T0`` as it reads in the cycle
+       of the strobe. A strobe in the cycle of the write is compared with
+       the old value, and a strobe between the writes of the two halves
+       with one old and one new half. ``TDD_T0`` is zero after ``rst_n``,
+       so the first strobe after ``rst_n`` aligns the counter unless
+       ``TDD_T0`` was written before it
+   * - ``CAP_TAG``, ``CAP_TIME_LO`` and ``CAP_TIME_HI`` read while
+       captures finish
+     - the three registers and ``CAP_DONE`` change in the same clock edge
+       when a capture finishes, so reads on both sides of a finish return
+       parts of two tags. Software that needs one tag sets ``OBS_CTRL``
+       bit 2 (hold) and waits for ``OBS_STATUS`` bit 1 before it reads them
    * - read beat and write beat waiting for the same memory in one cycle
      - the memory takes one of them, and the channels take turns at its
        pace (see `Memory window`_)
+   * - ``rst_n`` asserted while AXI bursts are in progress
+     - every burst of both channels ends without a response, and a beat
+       that the reset meets may be written in full, in part or not at all.
+       No AXI handshake is taken while ``rst_n`` is low, so the master must
+       be reset with the block, as AXI4 requires. An address presented in
+       the first cycle after the reset is taken
