@@ -15,8 +15,9 @@ points are given in ``doc/signoff.rst``.
    * - Matrix window reads sustain one beat every two cycles.
      - The matrix memory's read port is shared with the engine.
    * - The write mask of the 1R1W macro is tied high.
-     - The PDK does not state its polarity or the read-during-write
-       behaviour.
+     - The PDK states neither its polarity nor the read-during-write
+       behaviour, and the platform's Verilog model of the macro has no mask
+       port. Every write of the design is a whole word.
    * - The LUT bus port serves one request at a time, about 8 cycles a
        16-byte write.
      - Loading is not throughput-critical.
@@ -29,9 +30,10 @@ points are given in ``doc/signoff.rst``.
        ``rst_n`` (``doc/observation.rst``, slot counter). A realignment on a
        register write is not specified.
    * - ``ADAPT_MARGIN`` resets to 4.0, a wide margin for rollback.
-     - In the four-antenna run a good update raised the error power by a
-       factor of 1.54, so 1.25 rolls back good work and 2.0 leaves 1.1 dB
-       of headroom.
+     - In the four-antenna closed loop of ``make aclr-loop`` a good update
+       raised the error power by a factor of 1.54, so 1.25 rolls back good
+       work and 2.0 leaves 1.1 dB of headroom. An update that raises the
+       error power by up to 6 dB is kept at the reset value.
    * - The solver rounds every Gram and cross entry to FP32 as it reads it,
        so an on-chip solve without loading (``ADAPT_DELTA`` 0) does not
        gain from the block words.
@@ -63,30 +65,41 @@ points are given in ``doc/signoff.rst``.
      - The path leaves reset muted, and the tap beats that follow clear the
        count anyway. ``test_unit_obs.py::test_obs_tap_idle`` checks it in
        the unit bench.
-   * - ``hdfe_align.v`` has about 620 lines of logic, just past the split
-       point.
-     - The equivalence proof of M33 names its peak registers, and the file
-       was left whole.
+   * - ``hdfe_align.v`` (621 lines of logic) and ``hdfe_apb_regs.v`` (607)
+       are past the split point of about 600 lines, counted as lines that
+       are neither blank nor comment.
+     - The equivalence proof of mutant M33 (``dv/formal/equiv/M33.vh``)
+       names the peak registers of ``hdfe_align.v`` by their hierarchy, so
+       the file was left whole. ``hdfe_apb_regs.v`` grew from 581 lines
+       with the setup-phase clears and engine register select of this
+       release and has not been split.
    * - An accumulation takes 212,834 cycles in the large build against
        about 210,000 in the requirements.
      - 13 passes of 16,256 samples need 211,328 cycles before fill and
        hand-over.
-   * - A run's settings written in the exact cycle the run starts are
-       checked only in the controller's unit bench
-       (``test_unit_adapt.py::test_adapt_settings``).
-     - ``test_loop_settings.py`` writes ``ADAPT_MARGIN``, ``ADAPT_CEIL``,
-       ``ADAPT_LIMITS`` bits 7:0 and ``ENG_CTRL`` early in the alignment of
+   * - ``ADAPT_MARGIN``, ``ADAPT_CEIL`` and ``ADAPT_LIMITS`` bits 7:0
+       written in the exact cycle a run starts are checked only in the
+       controller's unit bench (``test_unit_adapt.py::test_adapt_settings``),
+       which changes them in the cycle after the run starts.
+     - ``test_meet_ports.py::test_run_start_meets_writes`` places writes on
+       the start cycle from a probe run of a single-shot capture, which
+       starts only a matrix-only run while software owns the banks. It
+       checks ``ENG_CTRL`` in the start cycle and the cycle before, but the
+       other three settings act only in runs that evaluate an update.
+       ``test_loop_settings.py`` writes all four early in the alignment of
        a run, in the last cycle of the alignment or the accumulation, and
-       while a rollback waits to land, in both builds. The testbench
-       places its writes from events it can observe and has no way to
-       reach the start cycle itself from the bus.
+       while a rollback waits to land, in both builds.
    * - The top-level refusal of a waiting flip by a software commit on the
        same sample (``test_loop_dr.py::test_dr3_claim_through_flip``) does
-       not read the claim bit.
-     - A refusal because the epoch or live bank moved is not told apart
-       from one because a software commit landed on the same sample.
-       ``test_loop_engine_reset.py`` checks the claim's end by an engine
-       reset during the build, in both builds.
+       not read the claim bit (``ADAPT_STAT`` bit 5), and its checks do not
+       tell this refusal apart from one because the epoch or live bank
+       moved.
+     - The test checks the flip-refused bit, the bank, ``EPOCH`` and
+       ``ADAPT_STALE`` only. The claim bit is read at the top in
+       ``test_loop_idle_ant.py`` (claim ended by a landing, a disable and a
+       path reset), and ``test_loop_engine_reset.py`` checks the claim's
+       end by an engine reset, in both builds. The controller's unit bench
+       checks the claim through refusals with real commit engines.
    * - An idle-antenna run has room for one round of captures more than its
        actions need in round robin, so a build of the held antenna that
        fails twice (a refused solve or a rollback) ends the run with an
@@ -107,15 +120,24 @@ points are given in ``doc/signoff.rst``.
      - The path from the commit engine to the actuator is hundreds of
        cycles long, and a 64-bit count of 368.64 MHz cycles wraps after
        about 1,600 years.
+   * - The bound of 7 cycles from ``done`` to a low ``busy`` of the LUT
+       builder (``busy_after_done``, task ``release`` of ``make formal``)
+       has no concurrent assertion in a bound checker, so it is not checked
+       in simulation.
+     - The proof assumes that every LUT port request is answered within 8
+       cycles, and ``hdfe_dpd_check.sv`` asserts the port's response times,
+       but the bound on ``busy`` itself was not written as an assertion.
+       Found by reading the property table of ``doc/verification.rst`` and
+       ``rtl/check``. Every other property of the table has one.
    * - The solver bench does not feed infinite or NaN Gram and cross
        entries.
      - The block words cannot hold them. Words whose rounding to FP32
        overflows take their place and refuse with reason 4, and the energy
        entry, still FP32, keeps its NaN and infinity cases.
-   * - Three lines and three branches stay unhit in the final ``.ci/run``:
-       two lines and a branch of ``hdfe_align_solve.v``, a case item of
-       ``hdfe_solver_prep.v``, a branch of ``hdfe_ne_accum.v`` and an
-       ingress fill state.
+   * - Three lines and three branches stay unhit in the last whole
+       ``.ci/run``: two lines and a branch of ``hdfe_align_solve.v``, a case
+       item of ``hdfe_solver_prep.v``, a branch of ``hdfe_ne_accum.v`` and a
+       branch of ``hdfe_tx_ingress.v``.
      - Three ranges of ``doc/alignment.rst`` cannot be reached with its own
        arithmetic: the clamp of the first fractional lag (its quotient
        never exceeds 32,768 in magnitude), an inverse-gain shift above 32
@@ -136,7 +158,10 @@ points are given in ``doc/signoff.rst``.
      - The counters double a top-level simulation, and the closed-loop
        tests hit no point of their own. The list is taken with pytest's
        ``--hdfe-lines all`` and ``dv/coverage/report.py --by-test``
-       (``doc/verification.rst``, Coverage).
+       (``doc/verification.rst``, Coverage). The coverage figures of the
+       README come from the last whole ``.ci/run``, in which every
+       top-level test still ran with counters, and have not been measured
+       with the list.
    * - The order in which ``make test`` hands out tests comes from a fixed
        table of durations in ``dv/tests/conftest.py``, measured once.
      - As tests change, the order gets worse but never wrong.
@@ -190,15 +215,30 @@ points are given in ``doc/signoff.rst``.
    * - Synthesis of the alignment unit took 26 minutes and the accumulator
        23 minutes in the last whole ``make synth``, against limits of 60
        minutes, and up to 60 minutes on a more loaded machine in an earlier
-       run.
-     - Flattened, ABC does not finish them. Kept hierarchical, the actuator
-       is mapped with ABC's area script, which makes its lanes about 1.4
-       times larger.
+       run. The actuator's lanes are about 1.4 times larger than with the
+       default mapping.
+     - ABC does not finish these units flattened, so they are kept
+       hierarchical, and the actuator, also kept hierarchical, is mapped
+       with ABC's area script.
    * - Before placement 888 pins of the accumulator (13 in each of its 68
        lanes) exceed the 320 ps slew limit at 878.7 ps.
      - They are driven by the per-lane control registers, and the netlist
        is not buffered before placement. Setup slack is 1,186.0 ps with no
        endpoint within 10% of the period.
+   * - The full-size design is not synthesized or timed as one netlist.
+       ``make synth`` times each unit alone, the glue modules are not
+       synthesized on their own, and ``make sta-top`` times the paths
+       between units only at the smallest parameter set, before placement,
+       for setup and without the paths from the reset sources. In that
+       netlist 13 wires from ``s_apb_paddr`` into ``hdfe_apb_regs`` lie on
+       paths of down to -285.3 ps.
+     - The whole large-build top does not finish synthesis on this machine.
+       The negative paths lie inside one unit, whose own ``make synth`` run
+       gives them 118.1 ps, and the difference is put down to the
+       unoptimized gates of the small netlist. Paths between units at the
+       large build, where they select among more antennas or drive more
+       lanes, have not been timed (``doc/signoff.rst``, Timing between
+       units). Found by reading the sign-off document, no run was made.
    * - The gate-level test of the top is a single test at the smallest
        parameter set, the adaptation engine stays idle in it, and the whole
        netlist is simulated only as a copy with its combinational cells
@@ -217,3 +257,10 @@ points are given in ``doc/signoff.rst``.
        1,073, because an idle CFR generator multiplies its unreset excess
        register by a zero tap, and the second run of ``make gate-rtl`` with
        those registers known finds every valid DAC sample known.
+   * - No make target checks that the RTL is formatted with Verible, and
+       ``verible-verilog-format --verify`` with its default options reports
+       3 of the 81 files of ``rtl/`` (``hdfe_adapt_ctrl_ant.v``,
+       ``hdfe_top.v`` and ``hdfe_tx_path.v``) as not formatted.
+     - The project records no Verible options. The check was run on each
+       file with the installed formatter's defaults, and the differences
+       were not read.
