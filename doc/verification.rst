@@ -155,6 +155,23 @@ the unit against a calculation written from its document.
        bit against a NumPy FP32 evaluation, identity, saturation and
        overflow, stale results, abort, the claim, the cycle budget, and
        the real LUT port under bus traffic
+   * - commit engine and LUT builder where requests meet
+     - ``dv/tests/test_unit_probe.py``: a cancel in the cycle in which a
+       forward step, a backward step or a hold of the time count rejects an
+       armed tag, an engine flip requested in the cycle the engine hands the
+       banks back, pending in that cycle or landed one cycle before it, a
+       software request with ``FLIP`` in the cycle the engine would take the
+       banks, an engine flip requested in the first cycle of a path reset,
+       and an engine flip that meets a sample while the LUT port holds a
+       write. The engine runs in a bench that the test writes, with a path
+       of fixed latency, and the owner, status bits, bank and epoch are
+       checked in every cycle against the outcomes of ``doc/interface.rst``.
+       Refusal, reject and landing events may come in the cycle of the
+       sample or the next. On the builder bench an epoch change, a live bank
+       change, an abort and an engine reset are placed in the cycle of the
+       flip request and one cycle later. The epoch and bank changes in the
+       flip request cycle are marked as expected failures, because the
+       builder still requests the flip there
    * - adaptation controller
      - ``dv/tests/test_unit_adapt.py``: the controller with stand-ins for
        the datapath units (start rules, every abort cause, bus refusals,
