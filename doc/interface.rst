@@ -821,7 +821,11 @@ chapter.
 
 The discard reason codes are 1 epoch change, 2 antenna muted or
 ramping, 3 path stall, 4 observation gap, 5 symbol that is not downlink,
-6 soft reset and 7 slot labels lost.
+6 soft reset and 7 slot labels lost. When several conditions meet in one
+cycle, ``CAP_REASON`` records the first in the order 6, 1, 2, 3, 4, 5, 7.
+A condition that the capture sees in its last busy cycle discards it
+instead of finishing it (the observation chapter gives the cycles in
+which each condition is seen).
 
 The observation schedule takes an antenna only while ``OBS_ANT_CTRL``
 bit 0 is set, the output is neither muted nor ramping, the path is out of
@@ -1844,7 +1848,9 @@ Where requests meet
        Otherwise it is refused there (flip-refused bit). A rollback that
        the reset refused is requested again in this way
    * - path soft reset asserted while a commit is pending or in flight
-     - the commit is dropped, the active group keeps what had landed
+     - the commit is dropped, the active group keeps what had landed. No
+       reject bit is set, also for a tag that the time count or the lead
+       check would reject in that cycle
    * - shadow write in the cycle a commit is requested
      - the APB is one port, so the two writes are ordered by the bus
    * - commit or engine flip due while the forced token of a path reset
@@ -2009,6 +2015,12 @@ Where requests meet
    * - read beat and write beat waiting for the same memory in one cycle
      - the memory takes one of them, and the channels take turns at its
        pace (see `Memory window`_)
+   * - ``rst_n`` asserted during an APB access
+     - the access does not complete in the reset, because ``pready`` is low
+       from the second cycle of the reset to its end. The requester must
+       be reset with the block and start again with a setup phase, as
+       APB4 requires. An access phase held through the reset is not
+       supported, and a write in it may act in part or not at all
    * - ``rst_n`` asserted while AXI bursts are in progress
      - every burst of both channels ends without a response, and a beat
        that the reset meets may be written in full, in part or not at all.
