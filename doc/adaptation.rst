@@ -40,7 +40,7 @@ Processing
 
 Processing starts in the cycle in which the capture unit reports a
 finished capture (never a discarded one), which is the capture's last busy
-cycle (see the observation chapter), and ``ENG_STATUS`` bit 0 is set from
+cycle (``doc/observation.rst``, Finish), and ``ENG_STATUS`` bit 0 is set from
 the next cycle. It runs these phases in order: align, accumulate, solve,
 build, flip. With ``ENG_CTRL`` bit 0 (matrix only) set, processing starts
 for a finished capture of any antenna and ends when the matrix is written.
@@ -49,8 +49,9 @@ and whose iteration is ready for a capture (see Controller), and it runs
 through to the flip request. The mode is taken when processing starts,
 so a later write of ``ENG_CTRL`` applies to the next capture.
 
-While processing runs the capture buffer belongs to the engine. Bus reads
-and writes of the capture buffer answer SLVERR, and no new capture starts.
+While processing runs the capture buffer belongs to the engine, so no new
+capture starts and bus accesses of the buffer are refused
+(``doc/observation.rst``, Bus access).
 The matrix and coefficient memory answer bus reads only while no
 processing runs. Every phase can be aborted. An abort returns every unit to
 idle within a few cycles, writes nothing further to any memory, drops the
@@ -63,10 +64,9 @@ mode). ``ENG_ABORTS`` counts aborted runs.
 An aborted run changes no iteration state and no adaptation status
 register other than ``ENG_ABORTS``. An evaluation that finished earlier
 in the same run stands, so ``ADAPT_ERR`` keeps the e it wrote and a kept
-update stays live. A run that is aborted in its
-evaluation leaves the antenna in state 2, so the next finished capture of
-the antenna is evaluated against the same e0, and ``ADAPT_ERR`` keeps its
-value. A path soft reset that is asserted in the cycle before the builder
+update stays live. A run that is aborted in its evaluation leaves the
+antenna in state 2, so the next finished capture of the antenna is
+evaluated against the same e0, and ``ADAPT_ERR`` keeps its value. A path soft reset that is asserted in the cycle before the builder
 would request its flip aborts the builder before the request, so none is
 made. A path soft reset asserted in the cycle of the request aborts the
 run, but the commit engine still takes the request. The request carries
@@ -148,10 +148,9 @@ is u(t - 4) = sum over c of w[c] phi_c(t), so ``numpy.linalg.lstsq`` of the
 basis matrix against u gives w. The lower triangle is G[j][i] =
 conj(G[i][j]).
 
-The memory has one write port and one read port, each owned by one phase
-at a time: the accumulator writes the matrix, the solver reads it and
-writes the coefficients, the builder reads the coefficients, and the bus
-reads either region through the memory window while no processing runs.
+The memory has one write port and one read port. The controller gives
+each port to one phase at a time (see Controller), and the bus reads
+either region through the memory window while no processing runs.
 
 Interfaces between units
 ------------------------
@@ -161,35 +160,38 @@ engine soft reset combined) and ``abort`` (a one-cycle pulse from the
 controller). Start signals are one-cycle pulses, and done signals are
 one-cycle pulses with their results held until the next start.
 
-Capture buffer read port. The engine reads x, u and y through a port of
-``hdfe_obs_capbuf`` that is served only while processing runs.
-``cap_rd_en`` with ``cap_rd_addr`` (three 11-bit word addresses, x in bits
-10:0, u in 21:11, y in 32:22) returns ``cap_rd_data`` (three 256-bit words,
-x in bits 255:0, u in 511:256, y in 767:512) in the next cycle. A word
-holds eight samples, the earliest in bits 31:0, in the capture sample
-format.
+Capture buffer read port
+   The engine reads x, u and y through a port of ``hdfe_obs_capbuf`` that
+   is served only while processing runs. ``cap_rd_en`` with
+   ``cap_rd_addr`` (three 11-bit word addresses, x in bits 10:0, u in
+   21:11, y in 32:22) returns ``cap_rd_data`` (three 256-bit words, x in
+   bits 255:0, u in 511:256, y in 767:512) in the next cycle. A word holds
+   eight samples, the earliest in bits 31:0, in the capture sample format.
 
-Aligned stream. ``hdfe_align`` sends one pass of 16,256 stream samples
-for each ``pass_req`` pulse from the accumulator: ``str_valid``,
-``str_z`` (18-bit I in bits 17:0 and Q in bits 35:18, two's complement
-with 15 fraction bits, saturated), ``str_u`` (the capture's u sample,
-32 bits) and ``str_last`` on the pass's last sample. The accumulator
-accepts a sample in every cycle, and ``str_valid`` may have gaps.
-Alignment results held for the registers and the accumulator are the
-integer lag (signed, -32 to 31), the fractional lag, the complex gain, the
-error power (all FP32) and ``z_peak``, the largest abs(z)^2 over the
-stream samples as FP32, from which the accumulator takes its block
-exponents.
+Aligned stream
+   ``hdfe_align`` sends one pass of the stream samples for each
+   ``pass_req`` pulse from the accumulator. The stream signals are
+   ``str_valid``, ``str_z`` (18-bit I in bits 17:0 and Q in bits 35:18,
+   two's complement with 15 fraction bits, saturated), ``str_u`` (the
+   capture's u sample, 32 bits) and ``str_last`` on the pass's last
+   sample. The accumulator accepts a sample in every cycle, and
+   ``str_valid`` may have gaps. Alignment results held for the registers
+   and the accumulator are the integer lag (signed, -32 to 31), the
+   fractional lag, the complex gain, the error power (all FP32) and
+   ``z_peak``, the largest abs(z)^2 over the stream samples as FP32, from
+   which the accumulator takes its block exponents.
 
-Matrix handshake. ``hdfe_ne_accum`` pulses ``acc_done`` once the last
-entry of the last pass has been written to the memory. The controller then
-gives the memory's read port to the solver and pulses ``solve_start``.
+Matrix handshake
+   ``hdfe_ne_accum`` pulses ``acc_done`` once the last entry of the last
+   pass has been written to the memory. The controller then gives the
+   memory's read port to the solver and pulses ``solve_start``.
 
-FP32 arithmetic. ``hdfe_fp_add`` and ``hdfe_fp_mul`` are pipelined IEEE
-single-precision units with a fixed latency, one operation a clock and no
-stall, rounding to nearest even. Subnormal inputs are taken as zero of the
-same sign and subnormal results are flushed to zero of the same sign. An
-overflow gives infinity. Any NaN input gives the NaN 0x7FC00000.
+FP32 arithmetic
+   ``hdfe_fp_add`` and ``hdfe_fp_mul`` are pipelined IEEE single-precision
+   units with a fixed latency, one operation a clock and no stall, rounding
+   to nearest even. Subnormal inputs are taken as zero of the same sign and
+   subnormal results are flushed to zero of the same sign. An overflow
+   gives infinity. Any NaN input gives the NaN 0x7FC00000.
 
 Controller
 ----------
@@ -222,7 +224,7 @@ phase in the cycle after the previous one is done.
        run
    * - 3
      - solve
-     - ``done``; a refusal ends the run
+     - ``done``, and a refusal ends the run
    * - 4
      - build
      - ``done``, with the flip requested by the builder, or the result
@@ -261,8 +263,8 @@ An antenna's iteration state (``ADAPT_STAT`` bits 2:0) is one of:
      - rollback requested
      - is not processed
 
-The build starts once the builder is free, which it is from the cycle of
-its last flip request, and the run ends with the builder's ``done``. A build that ended
+The build starts once the builder is free (``busy`` low, see LUT
+builder), and the run ends with the builder's ``done``. A build that ended
 stale (the antenna's epoch or live bank moved away from the capture's) is
 dropped and counted in ``ADAPT_STALE``. A build that ended with a flip
 request, which the builder makes itself with the capture's epoch and live
@@ -299,8 +301,8 @@ While the claim is held the antenna is not ready for a capture, so no
 second build of the antenna can start, and the engine owns the antenna's
 banks, so a bus write of either LUT bank answers SLVERR and a software
 request with ``FLIP`` gets ``pslverr`` and sets the flip-refused bit. The
-builder itself is shared and is free for another antenna from the cycle of
-the flip request.
+builder itself is shared and takes another antenna once its ``busy`` is
+low.
 
 An engine soft reset aborts a build and so ends a claim whose flip has not
 been requested. It keeps a claim whose flip was requested, because that
@@ -333,9 +335,9 @@ new iteration, and the count of consecutive rollbacks returns to zero.
 bit patterns, which order correctly for non-negative values, so a NaN
 error power counts as a rise.
 
-Otherwise the run ends and a rollback is requested: an engine flip back to
-the bank that was live before, carrying the antenna's current epoch and
-live bank. ``ADAPT_ROLLBK`` counts it and the rollback event (``IRQ_STATUS``
+Otherwise the run ends and a rollback is requested. The rollback is an
+engine flip back to the bank that was live before, and it carries the
+antenna's current epoch and live bank. ``ADAPT_ROLLBK`` counts it and the rollback event (``IRQ_STATUS``
 bit 29) is raised. A rollback that is refused, for example because a
 software commit landed on the same sample, is requested again in the next
 cycle with the current epoch. Until the rollback lands no capture of the
@@ -360,10 +362,10 @@ and the halt event (``IRQ_STATUS`` bit 26), when:
        bits 7:4
    * - 3
      - the build ends saturated (more saturated entries than a non-zero
-       ``ADAPT_LIMITS`` bits 31:16); no flip is requested
+       ``ADAPT_LIMITS`` bits 31:16), and no flip is requested
    * - 4
-     - the evaluated error power is above ``ADAPT_CEIL``; the halt follows
-       the landing of the rollback
+     - the evaluated error power is above ``ADAPT_CEIL``, and the halt
+       follows the landing of the rollback
    * - 5
      - a rollback is due but the live bank is no longer the bank the flip
        made live
@@ -395,7 +397,6 @@ acceptance. A read accepted while a run is in progress and every write
 answer SLVERR, also after three cycles. The target takes a new read every
 second cycle and an error beat in every cycle.
 
-
 LUT builder
 -----------
 
@@ -405,7 +406,7 @@ idle bank and requests the engine flip. It serves one antenna at a time,
 the one given with ``start``, and stays with it until its flip request
 or the end of the build.
 
-Evaluation
+Arithmetic
 ~~~~~~~~~~
 
 Every LUT is evaluated at the magnitude that the actuator maps to entry j
@@ -454,11 +455,11 @@ Sequence
 
 After ``start`` the builder forms q with a shift-subtract divider and fills
 a table of the powers P (64 entries of eight powers) in about 480 cycles.
-LUTs are then built in order k = 0 to ``NUM_LUT`` - 1. For each LUT the builder
-reads the 16 mirror words of LUT k in the capture's bank, evaluates the
-coefficients of LUT k at one entry a cycle, blends, and writes the 16 words
-of LUT k in the other bank through the LUT port. The evaluation of LUT k + 1
-overlaps the write of LUT k. After the write of the last LUT the builder
+LUTs are then built in order k = 0 to ``NUM_LUT`` - 1. For each LUT the
+builder reads the 16 mirror words of LUT k in the capture's bank,
+evaluates the coefficients of LUT k at one entry a cycle, blends, and
+writes the 16 words of LUT k in the other bank through the LUT port. The
+evaluation of LUT k + 1 overlaps the write of LUT k. After the write of the last LUT the builder
 pulses ``done``. If ``ADAPT_LIMITS`` bits 31:16 are not zero and the
 saturation count exceeds them, the result is saturated and no flip is
 requested. Otherwise the builder requests the engine flip with the
@@ -472,9 +473,9 @@ adds at most 2 cycles.
 Stale results and the claim
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In every cycle from the one after ``start`` to the flip request the builder
-compares the antenna's epoch and live bank with the capture's tag. If either differs, or
-the LUT port refuses a builder request, the build ends at once with
+In every cycle from the one after ``start`` to the flip request the
+builder compares the antenna's epoch and live bank with the capture's tag.
+If either differs, or the LUT port refuses a builder request, the build ends at once with
 ``stale`` set. No further request is made and no flip is requested. A LUT
 port request that was already accepted completes.
 
@@ -487,8 +488,7 @@ end, so the builder takes a new ``start`` in the next cycle, whatever the
 antenna's samples and actuator do. A stale end can come while a LUT port
 request is outstanding, and ``busy`` then stays high until the cycle after
 its response, at most 7 cycles after ``done`` with the port timing of
-``doc/datapath.rst``. ``start`` must not be
-given while ``busy`` is high. An abort or the engine reset stops every
+``doc/datapath.rst``. ``start`` must not be given while ``busy`` is high. An abort or the engine reset stops every
 request in the cycle it is asserted, and ``done`` is not pulsed.
 
 Ports

@@ -3,10 +3,9 @@ Humenne-DFE design
 
 The block runs on one clock. Each antenna has its own transmit path,
 ``hdfe_tx_path``, a single pipeline that advances on one enable. The
-register file, one commit engine per antenna, the memory window and the
-observation path are shared. This document describes how the units are
-built and connected. What software and the SoC see is specified in
-``doc/interface.rst``.
+register file, the commit engines (one per antenna), the memory window, the
+observation path and the adaptation engine sit outside the paths. What
+software and the SoC see is specified in ``doc/interface.rst``.
 
 Hierarchy
 ---------
@@ -27,6 +26,7 @@ Hierarchy
        hdfe_tx_output         trim, ramps, egress
      hdfe_obs_sched           round-robin, settle, TDD pattern
      hdfe_obs_capture         capture buffer and tags
+     hdfe_adapt_engine        alignment, normal equations, solve, LUT build
 
 RAMs are instantiated only through ``hdfe_ram_sp`` and ``hdfe_ram_1r1w``.
 
@@ -97,7 +97,7 @@ Commit engine and path
      - a sample is accepted this cycle, and its ``tuser``
    * - ``land_tok``, ``land_flip``
      - commit engine to ingress
-     - mark the sample accepted this cycle; combinational from
+     - mark the sample accepted this cycle, combinational from
        ``accept`` and registered state
    * - ``land_copy``
      - commit engine to register file

@@ -25,7 +25,7 @@ An antenna a is eligible in a cycle when all of these hold in that cycle:
 * ``out_quiet`` of the antenna is low (not muted, not ramping and no
   overpower fault),
 * ``path_rst_n`` of the antenna is high,
-* the antenna's capture tap has been active: its idle count is below
+* the idle count of the antenna's capture tap is below
   ``HDFE_OBS_TAP_IDLE`` (1,024).
 
 The idle count of antenna a is 0 in the cycle after a cycle with a tap
@@ -138,7 +138,7 @@ first label is lost up to and including the cycle in which the last
 start of slot with a lost label reaches the tap. ``ev_label_lost`` is high
 for one cycle in the cycle after an antenna whose labels were not lost
 loses a label, and sets ``IRQ_STATUS`` bit 30 and ``OBS_STATUS`` bit 6
-(see the interface specification). The antenna's path reset empties its
+(``doc/interface.rst``, Observation registers). The antenna's path reset empties its
 queue and ends the loss.
 
 Symbol index
@@ -170,8 +170,8 @@ A capture of antenna a starts in cycle c when all of these hold in cycle c:
 * a downlink symbol starts at the tap of a,
 * ``tok_busy`` of a is low,
 * ``label_lost`` of a is low,
-* no bus write to the capture buffer is in progress (the two cycles after a
-  write that is not refused is accepted).
+* the adaptation engine is not processing a capture,
+* no bus write to the capture buffer is in progress (see Bus access).
 
 Every other symbol start is passed over, and the next downlink symbol start
 is tried. Because ``tok_busy`` is low in cycle c, every sample in the path
@@ -310,8 +310,8 @@ Modes and hold
        back to back, round robin
    * - ``OBS_CTRL`` bit 1 (single shot)
      - writing one sets a pending request, which is cleared when a capture
-       finishes (a write near the last busy cycle is covered in the
-       interface specification). Discarded attempts are retried on the
+       finishes (a write near the last busy cycle is covered under
+       Observation registers in ``doc/interface.rst``). Discarded attempts are retried on the
        next eligible antenna. Writing one while a request is pending has
        no further effect.
    * - ``OBS_CTRL`` bit 2 (hold)
@@ -336,9 +336,10 @@ four beats.
 Bus access
 ~~~~~~~~~~
 
-The capture target port word index is 4096 c + k / 4 for signal c (0 x,
-1 u, 2 y) and sample k, so a 128-bit port word is one half of a buffer
-word (bits 127:0 for an even index). Indexes 12288 and above are refused.
+The capture target port uses the word index of ``doc/architecture.rst``
+(Memory window targets), with signal c = 0 for x, 1 for u and 2 for y, so
+a 128-bit port word is one half of a buffer word (bits 127:0 for an even
+index). Indexes 12288 and above are refused.
 
 .. list-table::
    :header-rows: 1
