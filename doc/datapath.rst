@@ -1,7 +1,10 @@
 Humenne-DFE datapath arithmetic
 ===============================
 
-This document gives the arithmetic of the transmit datapath stages bit for bit.
+After its two CFR stages, each transmit path interpolates by two, clips
+to a ceiling, predistorts through the LUT actuator, and applies trim,
+ramps, overpower protection and power metering in the output stage. These
+stages compute in integers and are specified here bit for bit.
 
 Interpolator
 ------------
@@ -304,8 +307,8 @@ Identity set
 ~~~~~~~~~~~~
 
 A LUT with m = e = 4 whose entries are all 0x0000_4000, with every other
-LUT zero, gives u = x exactly: L is 16384 for every index, the sum is
-2\ :sup:`14` x, and the rounding returns x without error.
+LUT zero, gives u = x exactly, because L is 16384 for every index, the
+sum is 2\ :sup:`14` x, and the rounding returns x without error.
 
 LUT bank
 ~~~~~~~~
@@ -338,15 +341,15 @@ input sample a cycle, so this is also a count of input samples.
      - actuator ``m_data``
      - 28
 
-A pair that enters the basis in cycle t (with ``adv`` high every cycle)
-leaves the actuator in cycle t + 28 as u of the same two sample indices.
-Within the 16 cycles of the basis, 13 are the magnitude and index pipeline,
-2 hold the look-ahead of the window (taps 0 to 3 of the later sample come
-from the next two pairs) and 1 is the tap select register. ``sat_count``
-includes a pair one cycle after the pair appears on ``m_data``. The capture taps
-``cap_x``, ``cap_u`` and ``cap_sb`` are registered with ``m_data``:
-``cap_x`` is the centre pair x(2p), x(2p + 1), ``cap_u`` is u of the same
-pair and ``cap_sb`` its sideband.
+A pair leaves the actuator as u of the same two sample indices with which
+it entered the basis. Within the 16 cycles of the basis, 13 are the
+magnitude and index pipeline, 2 hold the look-ahead of the window (taps 0
+to 3 of the later sample come from the next two pairs) and 1 is the tap
+select register. ``sat_count`` includes a pair one cycle after the pair
+appears on ``m_data``. The capture taps ``cap_x``, ``cap_u`` and
+``cap_sb`` are registered with ``m_data``. ``cap_x`` is the centre pair
+x(2p), x(2p + 1), ``cap_u`` is u of the same pair and ``cap_sb`` its
+sideband.
 
 LUT storage
 ~~~~~~~~~~~
@@ -356,7 +359,7 @@ holds both banks. Word 64 b + j holds E[j] of bank b in bits 31:0 and
 E[min(j + 1, 63)] in bits 63:32, so one read gives both neighbours. The
 two lanes of a LUT hold identical contents. Each antenna also has one
 ``hdfe_ram_sp`` of 256 words of 256 bits, the mirror, with eight entries a
-word: word 128 b + 8 k + j / 8 holds entry j in bits 32 (j mod 8) + 31 to
+word. Word 128 b + 8 k + j / 8 holds entry j in bits 32 (j mod 8) + 31 to
 32 (j mod 8).
 
 Bus port
@@ -365,9 +368,9 @@ Bus port
 ``hdfe_dpd_lut_port`` serves the memory window and the LUT builder, one
 request at a time, and answers every request once, in order, on the
 response signals of the requester that made it. Both requesters use the
-word index 256 b + 16 k + j / 4, which addresses four entries, entry j in
-bits 32 (j mod 4) + 31 to 32 (j mod 4). Builder writes enable all four
-entries. The refusal rules, the two checks of a write, the turn between
+LUT word index of ``doc/architecture.rst`` (Memory window targets). A
+word addresses four entries, entry j in bits 32 (j mod 4) + 31 to
+32 (j mod 4). Builder writes enable all four entries. The refusal rules, the two checks of a write, the turn between
 the two requesters and the meetings with flips are specified in the
 Memory window section of ``doc/interface.rst``, and the builder side in
 ``doc/adaptation.rst``.
@@ -459,8 +462,8 @@ are zero.
 The working mute bit and the working step d are loaded when the pair
 carrying the token reaches the ramp register, and that pair is the first to
 use them. A token loads the mute bit from ``OUT_CTRL`` bit 0. A forced
-token (sideband force bit set) never clears it: it loads the OR of the
-working bit and ``OUT_CTRL`` bit 0. Every reset sets the working mute bit
+token (sideband force bit set) never clears it, because it loads the OR of
+the working bit and ``OUT_CTRL`` bit 0. Every reset sets the working mute bit
 and g = 0, so the output is zero after any reset until a token that is not
 forced lands with the mute bit clear, and the unmute ramp then starts on the
 pair carrying that token. Note that a change of ``OUT_RAMP`` alone, with the
@@ -575,5 +578,5 @@ The egress buffer is a four-entry FIFO that drives ``m_axis_tdata`` and
      - registered, high while the overpower fault is set, the working mute
        bit is set or g is below unity, updated with the ramp register
 
-A pair is written into the egress buffer 7 cycles with ``adv`` high after it
-was on ``s_data``: 3 for the trim and 4 for the ramp.
+A pair is written into the egress buffer 7 cycles with ``adv`` high after
+it was on ``s_data`` (3 for the trim and 4 for the ramp).
