@@ -85,38 +85,41 @@ Values that are not samples are held as a mantissa and an exponent, F =
 (m, e) with value m 2^e, or as a complex pair (mI, mQ, e) with one
 exponent. Five operations are used.
 
-Bit length. bl(v) is the number of bits of v for v >= 0 and of -v - 1 for
-v < 0 (in Python ``(v if v >= 0 else ~v).bit_length()``).
+Bit length
+   bl(v) is the number of bits of v for v >= 0 and of -v - 1 for v < 0 (in
+   Python ``(v if v >= 0 else ~v).bit_length()``).
 
-Normalize. norm(vI, vQ, e) with L = max(bl(vI), bl(vQ)) and s = L - 14
-gives mI and mQ equal to ``(v + 2^(s-1)) >> s`` for s > 0 and to
-``v << -s`` otherwise, with exponent e + s. Both mantissas lie in
-[-2^14, 2^14], and the larger lies in [2^13, 2^14] unless both are zero. A
-real value is normalized with vQ = 0.
+Normalize
+   norm(vI, vQ, e) with L = max(bl(vI), bl(vQ)) and s = L - 14 gives mI
+   and mQ equal to ``(v + 2^(s-1)) >> s`` for s > 0 and to ``v << -s``
+   otherwise, with exponent e + s. Both mantissas lie in [-2^14, 2^14],
+   and the larger lies in [2^13, 2^14] unless both are zero. A real value
+   is normalized with vQ = 0.
 
-Multiply. mul((aI, aQ, ea), (k, ek)) is norm(aI k, aQ k, ea + ek), a
-complex value times a real one. mag((aI, aQ, ea)) is
-norm(aI^2 + aQ^2, 0, 2 ea).
+Multiply
+   mul((aI, aQ, ea), (k, ek)) is norm(aI k, aQ k, ea + ek), a complex value
+   times a real one. mag((aI, aQ, ea)) is norm(aI^2 + aQ^2, 0, 2 ea).
 
-Reciprocal. recip((m, e)) for a real m > 0 uses a seed table and one Newton
-step:
+Reciprocal
+   recip((m, e)) for a real m > 0 uses a seed table and one Newton step:
 
-.. code-block:: text
+   .. code-block:: text
 
-   i  = min((m - 8192) >> 6, 127)
-   S  = round(2^28 / (8192 + 64 i + 32))      seed table, 128 entries
-   P  = m S
-   d  = ((2^28 - P) + 32) >> 6
-   R  = (S << 13) + ((S d + 256) >> 9)
-   recip((m, e)) = norm(R, 0, -41 - e)
+      i  = min((m - 8192) >> 6, 127)
+      S  = round(2^28 / (8192 + 64 i + 32))      seed table, 128 entries
+      P  = m S
+      d  = ((2^28 - P) + 32) >> 6
+      R  = (S << 13) + ((S d + 256) >> 9)
+      recip((m, e)) = norm(R, 0, -41 - e)
 
-The seed table rounds half up and is a constant. R / 2^28 approximates
-2^13 / m, and the result is within 2^-13 of 1 / (m 2^e) relative.
+   The seed table rounds half up and is a constant. R / 2^28 approximates
+   2^13 / m, and the result is within 2^-13 of 1 / (m 2^e) relative.
 
-Pack. pack(m, e) is the FP32 value m 2^e for an integer m with
-abs(m) < 2^24, which is exact. Zero gives +0, an exponent field below 1
-gives a zero of the sign of m and a field above 254 an infinity of that
-sign. No result of this unit reaches those limits.
+Pack
+   pack(m, e) is the FP32 value m 2^e for an integer m with abs(m) < 2^24,
+   which is exact. Zero gives +0, an exponent field below 1 gives a zero of
+   the sign of m and a field above 254 an infinity of that sign. No result
+   of this unit reaches those limits.
 
 Correlation
 -----------
@@ -196,9 +199,10 @@ observation is
    a(n) = sum over i = -1 to 2 of c(i) y(n + b + i)
    ya(n) = clamp((a(n) + 2^13) >> 14, -32768, 32767)
 
-The products are 31 bits and the sum 33 bits. D lies in [-2,129,920,
-2,064,383] (-32.5 to 31.5 samples less 2^-16), so b lies in [-33, 31] and
-the stream samples need y from capture sample 30 to 16,352. The clamp acts
+The products are 31 bits and the sum 33 bits. D never leaves the range of
+the clamp under Delay refinement (-32.5 to 31.5 samples less 2^-16), so b
+lies in [-33, 31] and the stream samples need y from capture sample 30 to
+16,352. The clamp acts
 only where y itself is within about 2 dB of full scale.
 
 Gain
@@ -267,7 +271,7 @@ separately,
    e(n) = clamp(z(n) - u(n), -32768, 32767)
    d(n) = u(n + 1) - u(n - 1)
 
-and over the stream samples n = 64 to 16,319
+and over the same stream samples as the gain passes
 
 .. code-block:: text
 
@@ -450,9 +454,9 @@ before. It runs the bit-exact model ``dv/model/hdfe_model_align.py``.
 
 The widths of C(d), G, W, X and Ez cover full-scale inputs, which the
 signal does not reach. The step sums were not part of that run. Their
-widths cover full-scale inputs as well: abs(e) <= 2^15 and abs(d) <= 2^16
-give abs(S) < 2^46 and P < 2^47 over 16,256 samples, and both are held in
-56 bits. The tables were measured on the first fraction and one gain and
+widths cover full-scale inputs as well, because abs(e) <= 2^15 and
+abs(d) <= 2^16 give abs(S) < 2^46 and P < 2^47 over the stream samples,
+and both are held in 56 bits. The tables were measured on the first fraction and one gain and
 error pass, before the delay steps were added. The error of each stage is
 its fixed-point result less the floating-point one, relative to the RMS of
 the floating-point result (to one sample for the fractional lag and to the
