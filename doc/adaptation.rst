@@ -61,22 +61,22 @@ processed, and by the antenna losing engine ownership of its banks or
 having ``ADAPT_CTRL`` bit 0 cleared (both unless the run is in matrix-only
 mode). ``ENG_ABORTS`` counts aborted runs.
 
-An aborted run changes no iteration state and no adaptation status
-register other than ``ENG_ABORTS``. An evaluation that finished earlier
-in the same run stands, so ``ADAPT_ERR`` keeps the e it wrote and a kept
-update stays live. A run that is aborted in its evaluation leaves the
-antenna in state 2, so the next finished capture of the antenna is
-evaluated against the same e0, and ``ADAPT_ERR`` keeps its value. A path soft reset that is asserted in the cycle before the builder
-would request its flip aborts the builder before the request, so none is
-made. A path soft reset asserted in the cycle of the request aborts the
-run, but the commit engine still takes the request. The request carries
-the epoch from before the reset, so it is refused, with the flip-refused
-bit, on the first sample accepted after the release. In both cases the
-antenna stays in state 0 and neither ``ADAPT_ITER`` nor ``ADAPT_STALE``
-counts. A path soft reset asserted later, while the flip is pending, drops
-the flip as refused in the cycle of the assertion, after the run has
-ended, so ``ADAPT_ITER`` has counted, the antenna returns to state 0 and
-``ADAPT_STALE`` counts.
+An aborted run changes no iteration state and no adaptation status register
+other than ``ENG_ABORTS``. An evaluation that finished earlier in the same
+run stands, so ``ADAPT_ERR`` keeps the e it wrote and a kept update stays
+live. A run that is aborted in its evaluation leaves the antenna in state 2,
+so the next finished capture of the antenna is evaluated against the same
+e0, and ``ADAPT_ERR`` keeps its value. A path soft reset that is asserted in
+the cycle before the builder would request its flip aborts the builder
+before the request, so none is made. A path soft reset asserted in the cycle
+of the request aborts the run, but the commit engine still takes the
+request. The request carries the epoch from before the reset, so it is
+refused, with the flip-refused bit, on the first sample accepted after the
+release. In both cases the antenna stays in state 0 and neither
+``ADAPT_ITER`` nor ``ADAPT_STALE`` counts. A path soft reset asserted later,
+while the flip is pending, drops the flip as refused in the cycle of the
+assertion, after the run has ended, so ``ADAPT_ITER`` has counted, the
+antenna returns to state 0 and ``ADAPT_STALE`` counts.
 
 The cycle counts start at the end of capture, the capture's last busy
 cycle t, in which its last samples are written and processing starts. An
@@ -337,11 +337,12 @@ error power counts as a rise.
 
 Otherwise the run ends and a rollback is requested. The rollback is an
 engine flip back to the bank that was live before, and it carries the
-antenna's current epoch and live bank. ``ADAPT_ROLLBK`` counts it and the rollback event (``IRQ_STATUS``
-bit 29) is raised. A rollback that is refused, for example because a
-software commit landed on the same sample, is requested again in the next
-cycle with the current epoch. Until the rollback lands no capture of the
-antenna is processed, so the builder never writes the bank it restores.
+antenna's current epoch and live bank. ``ADAPT_ROLLBK`` counts it and the
+rollback event (``IRQ_STATUS`` bit 29) is raised. A rollback that is
+refused, for example because a software commit landed on the same sample, is
+requested again in the next cycle with the current epoch. Until the rollback
+lands no capture of the antenna is processed, so the builder never writes
+the bank it restores.
 
 Halt
 ~~~~
@@ -456,14 +457,14 @@ Sequence
 After ``start`` the builder forms q with a shift-subtract divider and fills
 a table of the powers P (64 entries of eight powers) in about 480 cycles.
 LUTs are then built in order k = 0 to ``NUM_LUT`` - 1. For each LUT the
-builder reads the 16 mirror words of LUT k in the capture's bank,
-evaluates the coefficients of LUT k at one entry a cycle, blends, and
-writes the 16 words of LUT k in the other bank through the LUT port. The
-evaluation of LUT k + 1 overlaps the write of LUT k. After the write of the last LUT the builder
-pulses ``done``. If ``ADAPT_LIMITS`` bits 31:16 are not zero and the
+builder reads the 16 mirror words of LUT k in the capture's bank, evaluates
+the coefficients of LUT k at one entry a cycle, blends, and writes the 16
+words of LUT k in the other bank through the LUT port. The evaluation of LUT
+k + 1 overlaps the write of LUT k. After the write of the last LUT the
+builder pulses ``done``. If ``ADAPT_LIMITS`` bits 31:16 are not zero and the
 saturation count exceeds them, the result is saturated and no flip is
-requested. Otherwise the builder requests the engine flip with the
-capture's epoch and bank in the cycle of ``done``.
+requested. Otherwise the builder requests the engine flip with the capture's
+epoch and bank in the cycle of ``done``.
 
 In the large build the flip request follows ``start`` within 8,000 cycles
 for any coefficient table, the longest case being every coefficient on one
@@ -473,23 +474,24 @@ adds at most 2 cycles.
 Stale results and the claim
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In every cycle from the one after ``start`` to the flip request the
-builder compares the antenna's epoch and live bank with the capture's tag.
-If either differs, or the LUT port refuses a builder request, the build ends at once with
-``stale`` set. No further request is made and no flip is requested. A LUT
-port request that was already accepted completes.
+In every cycle from the one after ``start`` to the flip request the builder
+compares the antenna's epoch and live bank with the capture's tag. If either
+differs, or the LUT port refuses a builder request, the build ends at once
+with ``stale`` set. No further request is made and no flip is requested. A
+LUT port request that was already accepted completes.
 
 ``claim`` is high from the builder's first write up to and including the
-cycle of the flip request, and is dropped by a stale or saturated end and
-an abort. From the flip request on, the antenna's bank claim in the
-controller protects the written bank (see Bank claim). ``busy`` is low in
-the cycle of the flip request and in the cycle of ``done`` for a saturated
-end, so the builder takes a new ``start`` in the next cycle, whatever the
-antenna's samples and actuator do. A stale end can come while a LUT port
-request is outstanding, and ``busy`` then stays high until the cycle after
-its response, at most 7 cycles after ``done`` with the port timing of
-``doc/datapath.rst``. ``start`` must not be given while ``busy`` is high. An abort or the engine reset stops every
-request in the cycle it is asserted, and ``done`` is not pulsed.
+cycle of the flip request, and is dropped by a stale or saturated end and an
+abort. From the flip request on, the antenna's bank claim in the controller
+protects the written bank (see Bank claim). ``busy`` is low in the cycle of
+the flip request and in the cycle of ``done`` for a saturated end, so the
+builder takes a new ``start`` in the next cycle, whatever the antenna's
+samples and actuator do. A stale end can come while a LUT port request is
+outstanding, and ``busy`` then stays high until the cycle after its
+response, at most 7 cycles after ``done`` with the port timing of
+``doc/datapath.rst``. ``start`` must not be given while ``busy`` is high. An
+abort or the engine reset stops every request in the cycle it is asserted,
+and ``done`` is not pulsed.
 
 Ports
 ~~~~~

@@ -452,15 +452,15 @@ before. It runs the bit-exact model ``dv/model/hdfe_model_align.py``.
      - 16
      - 2
 
-The widths of C(d), G, W, X and Ez cover full-scale inputs, which the
-signal does not reach. The step sums were not part of that run. Their
-widths cover full-scale inputs as well, because abs(e) <= 2^15 and
-abs(d) <= 2^16 give abs(S) < 2^46 and P < 2^47 over the stream samples,
-and both are held in 56 bits. The tables were measured on the first fraction and one gain and
-error pass, before the delay steps were added. The error of each stage is
-its fixed-point result less the floating-point one, relative to the RMS of
-the floating-point result (to one sample for the fractional lag and to the
-value itself for the gain, the error power and the peak).
+The widths of C(d), G, W, X and Ez cover full-scale inputs, which the signal
+does not reach. The step sums were not part of that run. Their widths cover
+full-scale inputs as well, because abs(e) <= 2^15 and abs(d) <= 2^16 give
+abs(S) < 2^46 and P < 2^47 over the stream samples, and both are held in 56
+bits. The tables were measured on the first fraction and one gain and error
+pass, before the delay steps were added. The error of each stage is its
+fixed-point result less the floating-point one, relative to the RMS of the
+floating-point result (to one sample for the fractional lag and to the value
+itself for the gain, the error power and the peak).
 
 .. list-table:: Error statistics
    :header-rows: 1

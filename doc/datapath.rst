@@ -366,14 +366,14 @@ Bus port
 ~~~~~~~~
 
 ``hdfe_dpd_lut_port`` serves the memory window and the LUT builder, one
-request at a time, and answers every request once, in order, on the
-response signals of the requester that made it. Both requesters use the
-LUT word index of ``doc/architecture.rst`` (Memory window targets). A
-word addresses four entries, entry j in bits 32 (j mod 4) + 31 to
-32 (j mod 4). Builder writes enable all four entries. The refusal rules, the two checks of a write, the turn between
-the two requesters and the meetings with flips are specified in the
-Memory window section of ``doc/interface.rst``, and the builder side in
-``doc/adaptation.rst``.
+request at a time, and answers every request once, in order, on the response
+signals of the requester that made it. Both requesters use the LUT word
+index of ``doc/architecture.rst`` (Memory window targets). A word addresses
+four entries, entry j in bits 32 (j mod 4) + 31 to 32 (j mod 4). Builder
+writes enable all four entries. The refusal rules, the two checks of a
+write, the turn between the two requesters and the meetings with flips are
+specified in the Memory window section of ``doc/interface.rst``, and the
+builder side in ``doc/adaptation.rst``.
 
 Reads are answered from the mirror. A write that passes both checks
 merges the enabled entries into the mirror word and then rewrites

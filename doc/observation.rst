@@ -133,13 +133,13 @@ label was lost count as not downlink. The labels of the antenna stay lost
 until the last start of slot with a lost label has reached the tap, and
 then queueing resumes.
 
-The antenna's ``label_lost`` output is high from the cycle after its
-first label is lost up to and including the cycle in which the last
-start of slot with a lost label reaches the tap. ``ev_label_lost`` is high
-for one cycle in the cycle after an antenna whose labels were not lost
-loses a label, and sets ``IRQ_STATUS`` bit 30 and ``OBS_STATUS`` bit 6
-(``doc/interface.rst``, Observation registers). The antenna's path reset empties its
-queue and ends the loss.
+The antenna's ``label_lost`` output is high from the cycle after its first
+label is lost up to and including the cycle in which the last start of slot
+with a lost label reaches the tap. ``ev_label_lost`` is high for one cycle
+in the cycle after an antenna whose labels were not lost loses a label, and
+sets ``IRQ_STATUS`` bit 30 and ``OBS_STATUS`` bit 6 (``doc/interface.rst``,
+Observation registers). The antenna's path reset empties its queue and ends
+the loss.
 
 Symbol index
 ~~~~~~~~~~~~
@@ -311,9 +311,9 @@ Modes and hold
    * - ``OBS_CTRL`` bit 1 (single shot)
      - writing one sets a pending request, which is cleared when a capture
        finishes (a write near the last busy cycle is covered under
-       Observation registers in ``doc/interface.rst``). Discarded attempts are retried on the
-       next eligible antenna. Writing one while a request is pending has
-       no further effect.
+       Observation registers in ``doc/interface.rst``). Discarded attempts
+       are retried on the next eligible antenna. Writing one while a request
+       is pending has no further effect.
    * - ``OBS_CTRL`` bit 2 (hold)
      - while set, a buffer that holds a finished capture is held, and no
        capture starts
