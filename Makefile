@@ -18,7 +18,7 @@ SYN_JOBS    ?= 3
 SYN_LIMIT   ?= 30m
 
 # The alignment and actuator units run ABC once per module instance and need
-# longer. The accumulator spends 29 minutes before it reaches its grid, most
+# longer. The accumulator took 23 minutes in the last whole make synth, most
 # of it mapping the basis.
 SYN_LONG_UNITS ?= hdfe_align hdfe_dpd_actuator hdfe_ne_accum
 SYN_LONG_LIMIT ?= 60m

@@ -398,15 +398,18 @@ lanes that early, so the delay has no effect on the sums.
    * - build
      - passes
      - cycles, A = 4
-     - plan
+     - ``ENG_ACC_CYC`` at the top level
    * - large
      - 13
      - 212,691
-     - 13 passes, about 214,000 cycles
+     - 212,834
    * - small
      - 10
      - 163,291
-     - about 10 passes
+     - 163,401
+
+``test_unit_accum.py`` checks the formula in the unit bench. The top-level figures were read by ``test_eng_accum.py``
+of ``make test`` and fit the formula with A = 15.
 
 The requirement is about 210,000 cycles in the large build. 13 passes of
 16,256 samples alone take 211,328 cycles, so it can be met only with

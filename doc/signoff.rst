@@ -176,9 +176,9 @@ registers of the glue modules belong to no unit run, so the report also
 gives the worst path into the registers of each glue instance.
 
 ``make sta-top`` was run on the RTL and constraints of commit a9c1a6f,
-which equal this release's. It took 271 s at 6.3 GB peak after the 480 s
-of ``make gate-synth`` at 3.5 GB. Every path between units meets
-2,712 ps. The worst of 12,302 wires between units has 323.3 ps of
+which equal this release's. It took 271 s at 6.3 GB peak after its own
+run of ``make gate-synth`` (480 s at 3.5 GB). Every path between units
+meets 2,712 ps. The worst of 12,302 wires between units has 323.3 ps of
 slack, and 470 further wires carry no constrained path.
 
 .. list-table:: Worst paths between units by ``make sta-top``, slow corner, 2,712 ps
@@ -539,9 +539,10 @@ difference, and on any cell whose model is built neither from gate
 primitives nor on a flip-flop or latch primitive and that is not a memory
 macro. ``make gate-engine-rtl`` runs the same test on the original
 netlist with the adaptation engine put back as RTL
-(``dv/gate/rtl_island.py``), which covers the other 569,288 cells with
-the vendor models themselves. The engine stays idle in both runs, so its
-cells are simulated out of reset but not while the engine learns.
+(``dv/gate/rtl_island.py``), which covered the other 569,288 cells of the
+netlist of its commit with the vendor models themselves. The engine stays
+idle in both runs, so its cells are simulated out of reset but not while
+the engine learns.
 
 ``make gate-units`` takes the synthesized netlists of the seven layouts in
 ``GATE_UNIT_LAYOUTS`` out of reset from X in Icarus and fails when an

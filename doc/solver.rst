@@ -365,11 +365,11 @@ An accepted solve takes a fixed number of cycles, whatever the data.
 
 One multiply-subtract issues a cycle. The remaining cycles go to the
 trace, the reciprocal square root of each pivot and the pipeline drain at
-the end of each row step and each substitution column. In the large build
-the path from the end of capture to the flip request is about
-214,000 + 30,000 + 33,735 + 12,000 = 289,735 cycles (accumulation,
-alignment, solve and LUT build), against 368,640 cycles in one
-millisecond.
+the end of each row step and each substitution column.
+``test_unit_solver.py`` holds a solve to 40,000 cycles at either K. In
+the large build the solve is part of the 301,491 cycles from the end of
+capture to the flip request (``ADAPT_LAT_MAX``) that ``make aclr-loop``
+measured, against 368,640 cycles in one millisecond.
 
 Structure
 ---------

@@ -12,7 +12,7 @@ from test_eng_align import (
     WIN_MAT,
 )
 
-# the plan's accumulation budget of the large build, spread over its passes
+# about 214,000 cycles for the 13 passes of the large build, per pass
 BUDGET_PER_PASS = 214_000 / 13
 BUDGET_MARGIN = 1.02
 # alignment length of doc/alignment.rst, 49,443 cycles from start to done, and the hand-over
@@ -20,7 +20,8 @@ ALIGN_BUDGET = 49_443 + 64
 REQUIREMENT_LARGE = 210_000
 PASS_SAMPLES = 16_256
 # no tolerance is documented for the matrix, so the fit solved from it may lose
-# at most this much against float64 on the same stream (0.4 dB is seen at q = 0)
+# at most this much against float64 on the same stream (0.22 dB large and
+# 0.09 dB small on the first capture, doc/fixed_point.rst)
 RESIDUAL_RISE_DB = 1.0
 
 GUARDED = [(WIN_CAP["x"] + 0x40, "r"), (WIN_CAP["x"] + 0x40, "w"), (WIN_CAP["u"] + 0x1230, "r"),

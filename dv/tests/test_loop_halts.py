@@ -8,7 +8,7 @@ HALT_REFUSALS = 2
 HALT_SATURATION = 3
 HALT_CEILING = 4
 
-# the default margin, a rise of 0.97 dB, which the wrong PA exceeds by about 2 dB
+# a margin of 1.25 (0.97 dB), which the wrong PA exceeds by about 2 dB
 MARGIN = 0x3FA0_0000
 
 # index scale 0.25: the tables reach |x| = 3.9, where the polynomial leaves the LUT range
