@@ -166,42 +166,44 @@ points are given in ``doc/signoff.rst``.
        table of durations in ``dv/tests/conftest.py``, measured once.
      - As tests change, the order gets worse but never wrong.
    * - ``.ci/run`` misses its target of 3 hours of CPU time, and a 2-core
-       machine would need nearly 2 hours.
-     - The last whole run on a clean clone with an empty HOME on this
-       8-core machine took 29 min 41 s and 3.47 hours of CPU time, with
-       nothing else running. The test stage takes 11,094 of the 12,497 CPU
-       seconds, and line and branch instrumentation doubles the time of a
-       top-level simulation. Running the long closed-loop tests on
-       uninstrumented builds would save an estimated several thousand CPU
-       seconds, but only if a run's coverage data shows they hit no point
-       that no other test hits, which was not measured.
-   * - Layout is incomplete. 17 of the 20 layouts of ``make pnr`` are routed
-       with no unrouted net, no router DRC violation and positive setup and
-       hold slack at both corners. The LUT builder is routed with no DRC
-       violation but fails hold at the BC corner by 11.7 ps, and the
-       register file and the capture buffer have no detailed route. Three
-       routed layouts predate a change of their unit's RTL or constraints
-       in this release (the commit engine, the observation schedule and the
-       engine registers), and ``make pnr`` as a whole has not been run. The
-       LUT builder, the register file and the capture buffer are listed as
-       misses after three or four attempts each.
-     - A detailed route took 9.8 GB for the matrix memory, 12.9 GB for the
-       LUT builder and more than 22 GB for the register file, whose core is
-       enlarged for its 7,390 pins, so the routes ran one at a time in the
-       machine's 23 GB. The register file's route was stopped at 22 GB
-       after global route at +33.2 ps. The LUT builder's failing path runs
-       from a register to a macro's write address, whose clock arrives
-       24 ps later against a 50 ps hold time, and no hold margin or BC hold
-       repair was tried. The capture buffer's route passed 11.9 GB on the
-       release before and was not run again.
-   * - The capture buffer's layout passes the clock tree step and global
-       route but has not been routed in detail, and it has 40 max-slew
-       violations after global route (worst 508 ps against 320 ps), which
-       ``syn/pnr_report.py`` does not check.
+       run beside other work took more than two hours.
+     - On clean clones with an empty HOME on this 8-core machine, a run
+       on every core took 42 min 13 s and 4.84 hours, a run on two cores
+       beside four layouts 121 min 52 s and 3.93 hours, and a run on four
+       cores, the number ``.ci/run`` now keeps to, 60 min 40 s and 3.77
+       hours (``doc/signoff.rst``, Continuous integration). The test
+       stage takes 11,752 to 14,785 CPU seconds, most of it in the
+       closed-loop tests, and CPU time per test grows with the load of
+       the machine. A 2-core run on an idle machine was not made.
+   * - Layout is incomplete. 7 of the 20 layouts of ``make pnr`` are
+       routed on this release's sources with no unrouted net, no router
+       DRC violation, no slew or capacitance violation and positive setup
+       and hold slack at both corners, the LUT builder among them. 11 are
+       routed on earlier commits that were not recorded, without the slew
+       and capacitance check, and were not run again. The register file
+       (small build) and the capture buffer have no detailed route, and
+       ``make pnr`` as a whole has not been run. Both are listed as misses
+       after four or five attempts.
+     - The register file's route was killed by the kernel at 9.4 GB
+       beside the LUT builder's 12.3 GB route and a test run, and the
+       capture buffer's route passed 14.8 GB in its first pass and was
+       stopped to keep memory for the final ``.ci/run``.
+   * - The capture buffer's layout has 40 max-slew violations after global
+       route (worst 508 ps against 320 ps on the release before).
      - Its macros' clocks arrive 100 to 150 ps after its registers' at the
-       BC corner, and 1,764 hold buffers pay for it. Its detailed route
-       passed 11.9 GB and was stopped to keep memory for the final
-       ``.ci/run`` and the other layouts.
+       BC corner, and 1,764 hold buffers pay for it. No detailed route has
+       finished, so the final slew figures are not known.
+   * - An epoch or live-bank change in the exact cycle of the LUT builder's
+       flip request does not mark the build stale, and the flip is
+       requested with ``built`` set (two strict xfails of
+       ``test_unit_probe.py::test_probe_builder_event_at_flip``).
+     - ``doc/adaptation.rst`` has the builder compare epoch and live bank
+       in every cycle up to the flip request, and the probe reads this as
+       including the request's own cycle. The commit engine should refuse
+       such a flip at landing because its epoch or bank no longer matches,
+       which was not run, and the build then counts in ``ADAPT_ITER`` and
+       ``ADAPT_LAT`` before its refusal counts in ``ADAPT_STALE``.
+       Neither the RTL nor the sentence was changed.
    * - The unit SDC counts input delays from the ideal clock edge while each
        layout's registers capture on the propagated clock, so the setup
        checks of input paths are optimistic by the capturing register's

@@ -102,10 +102,10 @@ with the slang plugin, Icarus Verilog and GNU time.
 | input-to-DAC latency across every commit kind | fixed | 443 input samples | `make test` (`test_path_commits.py`) |
 | line and branch coverage of the RTL, both builds, unit and top-level tests | 90% each | 99.8% (1,448 of 1,451 points) of lines and 99.8% (1,578 of 1,581) of branches, 24 exclusions with reasons | `make coverage` |
 | cover points of the test plan | every one hit | 61 of 61 | `make coverage` |
-| clock at the slow corner | 368.64 MHz (2,712 ps) | every unit of `make synth` meets 2,712 ps before placement (worst setup slack +56.2 ps, `hdfe_tx_output`). 17 of the 20 layouts are routed with positive setup and hold slack at the WC and BC corners, the LUT builder fails BC hold by 11.7 ps, two layouts did not finish, and the whole large-build top has no layout (listed) | `make synth`, `make pnr` |
+| clock at the slow corner | 368.64 MHz (2,712 ps) | every unit of `make synth` meets 2,712 ps before placement (worst setup slack +56.2 ps, `hdfe_tx_output`). `make sta-top` finds every path between units at +323.3 ps or better on the gate-synth netlist, apart from 13 port-only wires of the register file (listed in `doc/signoff.rst`). 7 of the 20 layouts are routed on this release with positive setup and hold slack and no DRC, slew or capacitance violation at the WC and BC corners, 11 were routed on earlier unrecorded commits, the register file and the capture buffer have no detailed route, and the whole large-build top has no layout (listed) | `make synth`, `make pnr` |
 | formal proofs of commit and bank ownership (one antenna) and of the builder's readiness after its flip request (two antennas) | every property | 9 of 9 tasks pass, every property unbounded (k-induction at depths 6 to 12, abc pdr for the builder) | `make formal` |
 | mutants | every one killed or proved equivalent, at most two waived | 45 rows: 37 killed by a testbench check, 6 proved equivalent, 2 waived (M16, M21), no survivor left | `make mutants`, `make equiv` |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores | 30 minutes and under 3 hours of CPU time | 29 min 41 s and 3.47 hours (CPU time missed, listed) | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME | 30 minutes on 8 cores, 3 hours of CPU time, a 2-core machine within two hours | every core: 42 min 13 s, 4.84 h; 2 cores beside layouts: 121 min 52 s, 3.93 h; 4 cores (now the default): 60 min 40 s, 3.77 h (missed, listed; stages in `doc/signoff.rst`) | `.ci/run` |
 
 PAPR and EVM are taken at the 737.28 Msps DAC output of the large build
 on one slot of 14 symbols, where the RTL matches the model bit for bit.
@@ -116,7 +116,7 @@ channel). The loop runs at the reset values, writes no engine register,
 coefficient map or delay, and has no refusal or rollback.
 `test_loop_targets.py` checks the same targets in `make test` on one
 antenna a build. `make papr` (3 min 42 s), `make aclr` and
-`make aclr-loop` ran on this version's RTL.
+`make aclr-loop` ran on the commit before the register file's last change.
 
 ## Release state
 
@@ -124,7 +124,8 @@ This version is not a release. It has every feature of the requirements
 and no known data corruption or hang. It passes every stage of `.ci/run`
 and the gate-level test of the whole netlist, and meets the PAPR, EVM,
 ACLR and latency targets on its own RTL. It is held back by the incomplete
-layout of `make pnr` and by the CPU time of `.ci/run`. The synthesis,
+layout of `make pnr`, the CPU time of `.ci/run` and an open point of the
+LUT builder's stale check in its flip request's cycle. The synthesis,
 layout, gate-level and CI methods and results are given in
 [`doc/signoff.rst`](doc/signoff.rst), and every open point is listed with
 its reason in [`doc/known_issues.rst`](doc/known_issues.rst).
