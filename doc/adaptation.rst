@@ -478,7 +478,10 @@ In every cycle from the one after ``start`` to the flip request the builder
 compares the antenna's epoch and live bank with the capture's tag. If either
 differs, or the LUT port refuses a builder request, the build ends at once
 with ``stale`` set. No further request is made and no flip is requested. A
-LUT port request that was already accepted completes.
+LUT port request that was already accepted completes. A move seen in the
+cycle of the flip request itself withdraws the request, so ``done`` is
+pulsed in that cycle with ``stale`` set and ``built`` low, and no flip
+reaches the commit engine.
 
 ``claim`` is high from the builder's first write up to and including the
 cycle of the flip request, and is dropped by a stale or saturated end and an

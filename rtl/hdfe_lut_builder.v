@@ -423,6 +423,7 @@ module hdfe_lut_builder #(
 
   // results
   reg [31:0] cycles_reg;
+  wire req_moved = flip_req_reg & tag_moved & ~abort;
 
   always @(posedge clk) begin
     if (!rst_n || start) begin
@@ -433,6 +434,13 @@ module hdfe_lut_builder #(
     end else begin
       if (run_reg) cycles_reg <= cycles_reg + 32'd1;
       if (!abort && stale_end) stale_reg <= 1'b1;
+
+      // a tag move in the request's own cycle withdraws the flip
+      if (req_moved) begin
+        built_reg <= 1'b0;
+        stale_reg <= 1'b1;
+      end
+
       if (finish) begin
         built_reg     <= ~sat_over;
         saturated_reg <= sat_over;
@@ -451,7 +459,7 @@ module hdfe_lut_builder #(
     for (slot = 0; slot < NUM_ANT; slot = slot + 1) begin : g_ant
       wire slot_moved = (epoch[slot*32+:32] != tag_epoch_reg) | (act_bank[slot] != tag_bank_reg);
       assign m_lut_req_valid[slot] = asking & (ant_reg == slot) & rst_n & ~abort & ~slot_moved;
-      assign flip_req[slot] = flip_req_reg & (ant_reg == slot) & rst_n & ~abort;
+      assign flip_req[slot] = flip_req_reg & (ant_reg == slot) & rst_n & ~abort & ~slot_moved;
     end
   endgenerate
 
@@ -461,8 +469,8 @@ module hdfe_lut_builder #(
   assign flip_epoch      = tag_epoch_reg;
   assign flip_bank       = tag_bank_reg;
   assign done            = done_reg & rst_n & ~abort;
-  assign built           = built_reg;
-  assign stale           = stale_reg;
+  assign built           = built_reg & ~req_moved;
+  assign stale           = stale_reg | req_moved;
   assign saturated       = saturated_reg;
   assign cycles          = cycles_reg;
   assign busy            = run_reg | outstanding_reg;

@@ -490,10 +490,7 @@ def flip_cycle(builder_bench):
     return status["flip"]
 
 
-STALE_AT_FLIP = pytest.mark.xfail(strict=True, reason="builder_stale_at_flip: an epoch or live bank change "
-                                  "seen in the cycle of the flip request still gives the flip request")
-BUILDER_EVENTS = [pytest.param(event, when, id=f"{event}-{when}",
-                               marks=STALE_AT_FLIP if when == "at" and event in ("epoch", "bank") else ())
+BUILDER_EVENTS = [pytest.param(event, when, id=f"{event}-{when}")
                   for event in sorted(EVENTS) for when in ("at", "after")]
 
 
