@@ -193,17 +193,6 @@ points are given in ``doc/signoff.rst``.
      - Its macros' clocks arrive 100 to 150 ps after its registers' at the
        BC corner, and 1,764 hold buffers pay for it. No detailed route has
        finished, so the final slew figures are not known.
-   * - An epoch or live-bank change in the exact cycle of the LUT builder's
-       flip request does not mark the build stale, and the flip is
-       requested with ``built`` set (two strict xfails of
-       ``test_unit_probe.py::test_probe_builder_event_at_flip``).
-     - ``doc/adaptation.rst`` has the builder compare epoch and live bank
-       in every cycle up to the flip request, and the probe reads this as
-       including the request's own cycle. The commit engine should refuse
-       such a flip at landing because its epoch or bank no longer matches,
-       which was not run, and the build then counts in ``ADAPT_ITER`` and
-       ``ADAPT_LAT`` before its refusal counts in ``ADAPT_STALE``.
-       Neither the RTL nor the sentence was changed.
    * - The unit SDC counts input delays from the ideal clock edge while each
        layout's registers capture on the propagated clock, so the setup
        checks of input paths are optimistic by the capturing register's

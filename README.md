@@ -124,8 +124,7 @@ This version is not a release. It has every feature of the requirements
 and no known data corruption or hang. It passes every stage of `.ci/run`
 and the gate-level test of the whole netlist, and meets the PAPR, EVM,
 ACLR and latency targets on its own RTL. It is held back by the incomplete
-layout of `make pnr`, the CPU time of `.ci/run` and an open point of the
-LUT builder's stale check in its flip request's cycle. The synthesis,
+layout of `make pnr` and the CPU time of `.ci/run`. The synthesis,
 layout, gate-level and CI methods and results are given in
 [`doc/signoff.rst`](doc/signoff.rst), and every open point is listed with
 its reason in [`doc/known_issues.rst`](doc/known_issues.rst).
