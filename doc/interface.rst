@@ -437,7 +437,8 @@ Global registers
      - rollback requested
      - ``HDFE_IRQ_ROLLBACK``
    * - 30
-     - slot label lost on any antenna (see the observation chapter)
+     - slot label lost on any antenna (``doc/observation.rst``,
+       section Slot labels)
      - ``HDFE_IRQ_LABEL_OVF``
 
 Bits for antennas beyond ``NUM_ANT`` and reserved bits (31) read zero.
@@ -765,9 +766,9 @@ Observation registers
    * - 0x0408
      - ``OBS_STATUS``
      - RO
-     - 0 capture busy, 1 buffer holds a finished capture, 2 held
-       (bit 1 and ``OBS_CTRL`` bit 2), 3 TDD pattern aligned, 5:4 antenna selected, 6 a slot label has
-       been lost (sticky)
+     - 0 capture busy, 1 buffer holds a finished capture, 2 held (bit 1
+       and ``OBS_CTRL`` bit 2), 3 TDD pattern aligned, 5:4 antenna
+       selected (``obs_ant_sel``), 6 a slot label has been lost (sticky)
    * - 0x040C
      - ``CAP_TAG``
      - RO
@@ -816,23 +817,24 @@ Observation registers
 
 Every observation register reads zero after the hardware reset.
 ``CAP_DONE`` and ``CAP_DISCARDS`` are 32-bit counters that saturate at the
-top. What the engine soft reset keeps is listed in the observation
-chapter.
+top. What the engine soft reset keeps is listed in ``doc/observation.rst``,
+section Resets.
 
 The discard reason codes are 1 epoch change, 2 antenna muted or
 ramping, 3 path stall, 4 observation gap, 5 symbol that is not downlink,
 6 soft reset and 7 slot labels lost. When several conditions meet in one
 cycle, ``CAP_REASON`` records the first in the order 6, 1, 2, 3, 4, 5, 7.
 A condition that the capture sees in its last busy cycle discards it
-instead of finishing it (the observation chapter gives the cycles in
-which each condition is seen).
+instead of finishing it (``doc/observation.rst``, section Discards, gives
+the cycles in which each condition is seen).
 
 The observation schedule takes an antenna only while ``OBS_ANT_CTRL``
 bit 0 is set, the output is neither muted nor ramping, the path is out of
 reset and the path has advanced in one of the last 1,024 cycles. An
 antenna whose input stops or whose DAC holds ``tready`` low is therefore
 skipped, and a capture that waits for it is given up, until its samples
-flow again (see the observation chapter for the exact cycles).
+flow again (``doc/observation.rst``, section Schedule, gives the exact
+cycles).
 
 A capture that starts in cycle c (the cycle whose time count ``CAP_TIME``
 records) with coarse observation delay D takes its last observation beat
@@ -840,7 +842,8 @@ in cycle c + D + 8191, its last sample cycle. It checks every beat one
 cycle after the beat arrives, so ``OBS_STATUS`` bit 0 reads one from
 cycle c + 1 to c + D + 8192, its last busy cycle. A capture that is not
 discarded finishes in its last busy cycle, and ``OBS_STATUS`` bit 1 reads
-one from the next cycle (see the observation chapter).
+one from the next cycle (``doc/observation.rst``, sections Samples and
+Finish).
 
 ``OBS_STATUS`` bit 1 is set when a capture finishes and cleared when a
 capture starts or the bus writes the capture buffer.
@@ -934,12 +937,13 @@ answer a write with ``pslverr``, and fields not listed read zero.
      - ``ENG_MAT_CYC``
      - RO
      - 0
-     - cycles from the end of the last processed capture to its matrix
+     - cycles from the end of the last processed capture to its matrix,
+       saturating at 2\ :sup:`32` - 1
    * - 0x0848
      - ``ENG_ACC_CYC``
      - RO
      - 0
-     - cycles of the last accumulation
+     - cycles of the last accumulation, saturating at 2\ :sup:`32` - 1
    * - 0x084C
      - ``ENG_PASSES``
      - RO
@@ -998,11 +1002,12 @@ builder ``ADAPT_MU`` and ``ADAPT_LIMITS`` bits 31:16 when the build starts
 it completes, so an aborted accumulation leaves it clear. The alignment
 registers take their values when an alignment ends, also when it fails,
 and the accumulation registers and ``ENG_MAT_CYC`` when an accumulation
-completes. A run that is aborted changes neither. Phases, the timing of
-``ENG_MAT_CYC`` and the iteration rules are given in the adaptation engine
-chapter (``doc/adaptation.rst``), which also lists the codes of the phase
-field, of the ``ADAPT_STAT`` iteration state and of the halt reason. The
-solver refusal reasons are listed in ``doc/solver.rst``.
+completes. A run that is aborted changes neither. ``doc/adaptation.rst``
+gives the phases (section Controller), the timing of ``ENG_MAT_CYC``
+(section Processing) and the iteration rules (sections Iteration and
+Halt), with the codes of the phase field, of the ``ADAPT_STAT`` iteration
+state and of the halt reason. The solver refusal reasons are listed in
+``doc/solver.rst``, section Refusal reasons.
 
 The per-antenna adaptation status registers are at offsets 0x1C0 to
 0x1E0 of the antenna's block. They are read-only, reset to zero by
@@ -1053,8 +1058,9 @@ Status codes
 ~~~~~~~~~~~~
 
 The code fields of ``ENG_STATUS`` and ``ADAPT_STAT`` take these values.
-The conditions behind them are given in the adaptation engine chapter
-(``doc/adaptation.rst``) and, for the solver, in ``doc/solver.rst``.
+The conditions behind them are given in ``doc/adaptation.rst`` (sections
+Controller, Iteration and Halt) and, for the solver, in ``doc/solver.rst``
+(section Refusal reasons).
 Codes that are not listed are never read.
 
 .. list-table::
@@ -1177,7 +1183,7 @@ bit, ``_LSB`` for the lowest bit of a field and ``_W`` for its width.
 
 The other definitions in the header are widths and constants of the
 design. They are not part of the register map, and their values are given
-in the chapters named with them. Some of them also fall under a prefix
+in the documents named with them. Some of them also fall under a prefix
 above.
 
 .. list-table::
@@ -1223,7 +1229,7 @@ above.
        ``HDFE_GRP_PROT_MAPPED``, ``HDFE_ANT_COUNTERS``,
        ``HDFE_ADAPT_STAT_REGS``, ``HDFE_CCDF_BINS``, ``HDFE_DL_SLOTS``,
        ``HDFE_SYMBOLS_PER_SLOT``, ``HDFE_TAG_LEAD``, ``HDFE_OBS_TAP_IDLE``
-     - counts of this chapter: settings group words with the reserved ones
+     - counts of this document: settings group words with the reserved ones
        and the group width, group words without and with the protection
        settings, path counters, adaptation status registers, CCDF counters,
        downlink pattern slots, symbols a slot, the tag lead and the idle
@@ -1345,11 +1351,11 @@ A LUT write and a flip of the same antenna exclude each other. The LUT
 port holds a write from the cycle after it takes the beat up to and
 including its last datapath word, seven cycles in all, or for one cycle
 when it refuses the beat at its second check (see `Memory window`_).
-While it holds a write, a software request with ``FLIP`` set gets ``pslverr``, sets the
-flip-refused bit and changes nothing, and an engine flip is refused at
-landing as above. The builder requests its flip only after the response
-to its last write, so in normal operation an engine flip never meets a
-write.
+While it holds a write, a software request with ``FLIP`` set gets
+``pslverr``, sets the flip-refused bit and changes nothing, and an engine
+flip is refused at landing as above. The builder requests its flip only
+after the response to its last write, so in normal operation an engine
+flip never meets a write.
 
 The owner changes as follows. ``ADAPT_CTRL`` bit 0 is the request. The
 engine takes the banks at the end of a cycle in which the bit reads one,
@@ -1368,8 +1374,8 @@ reads zero.
 Adaptation engine
 ~~~~~~~~~~~~~~~~~
 
-The adaptation engine is described in its own chapter. It keeps these
-rules, which the commit engine enforces where they meet it:
+The adaptation engine is described in ``doc/adaptation.rst``. It keeps
+these rules, which the commit engine enforces where they meet it:
 
 * The engine claims an antenna's idle bank when the build of the antenna
   starts and holds the claim until the antenna's flip has passed the
@@ -1578,8 +1584,8 @@ together in a cycle in which the port is free, the port serves the
 requester other than the one it served last. The turn passes with every
 request served, not only with those that met another. Until the port
 has served its first request after ``rst_n`` the bus goes first, and the
-soft resets do not change the turn. Neither requester is held off for more than one request
-of the other.
+soft resets do not change the turn. Neither requester is held off for
+more than one request of the other.
 
 The builder leaves the port free for one cycle after each read response
 and for two cycles after each write response, so the pace table above
@@ -1875,6 +1881,12 @@ Where requests meet
    * - path soft reset, owner change or a commit without a flip while the
        LUT port holds a write that passed both checks
      - the write completes with OKAY
+   * - bus beat to a LUT or pulse bank of an antenna around the
+       antenna's path soft reset
+     - a beat that the bank takes in a cycle in which the reset holds is
+       refused (SLVERR). A write beat taken in the cycle before the first
+       cycle of the reset is refused at its second check and writes
+       nothing
    * - bus beat and builder request waiting for the LUT port of one
        antenna in one cycle
      - the port serves the requester that it did not serve last, the bus
@@ -1892,6 +1904,15 @@ Where requests meet
    * - path soft reset while the antenna's engine flip waits
      - the flip is refused, the bank claim ends, ``ADAPT_STALE`` counts
        and the other antennas are not affected
+   * - software commit of the antenna landing in the cycle before the
+       LUT builder requests the antenna's flip, so that ``EPOCH`` reads the
+       new value in the cycle of the request
+     - the builder withdraws the request. No engine flip becomes pending,
+       the flip-refused bit is not set, the build ends stale, the bank
+       claim ends, ``ADAPT_STALE`` counts and ``ADAPT_ITER`` does not. A
+       commit that lands in the cycle of the request or later does not stop
+       the request, and the flip is refused when it meets a sample
+       (flip-refused bit), so ``ADAPT_ITER`` and ``ADAPT_STALE`` both count
    * - event and W1C of the same ``IRQ_STATUS`` bit in one cycle
      - the bit stays set
    * - overpower fire and a write of one to ``OVP_STATUS`` bit 0 in one
@@ -1953,9 +1974,10 @@ Where requests meet
      - a beat is refused (SLVERR) if the cycle in which the buffer takes
        it (see `Memory window`_) is the start cycle c of a capture (the
        cycle whose time count ``CAP_TIME`` records) or a cycle in which
-       ``OBS_STATUS`` bit 0 or ``ENG_STATUS`` bit 0 is set. A beat taken before cycle c answers
-       OKAY with data from before the capture, so a burst that meets a
-       start answers OKAY on its first beats and SLVERR on the rest. A run
+       ``OBS_STATUS`` bit 0 or ``ENG_STATUS`` bit 0 is set. A beat taken
+       before cycle c answers OKAY with data from before the capture, so a
+       burst that meets a start answers OKAY on its first beats and SLVERR
+       on the rest. A run
        that processes the capture starts in the capture's last busy cycle
        c + D + 8192 (D the coarse observation delay), the cycle after its
        last sample cycle. ``OBS_STATUS`` bit 0 is still set in that cycle
@@ -1977,16 +1999,28 @@ Where requests meet
        written, and no capture starts in the two cycles after the buffer
        takes it, so a downlink symbol start in those cycles is passed over.
        The write clears ``OBS_STATUS`` bit 1
+   * - bus access to the capture buffer around an engine soft reset
+     - a beat that the buffer takes in a cycle in which the reset holds is
+       refused (SLVERR). A beat taken in an earlier cycle is answered by
+       the rules of that cycle, and a write that they let through is
+       written, because the buffer's bus port is reset by ``rst_n`` alone
+       (``doc/observation.rst``, section Bus access)
    * - ``OBS_CTRL``, ``OBS_ANT_CTRL``, ``OBS_SETTLE``, ``DL_PATTERN`` or
        ``TDD_T0`` written while a capture runs
-     - the capture runs on with the coarse delay of its start cycle.
-       Clearing continuous mode or the antenna's enable bit does not stop
-       it, and hold acts when it finishes. ``OBS_SETTLE`` is taken at each
-       pick and a ``DL_PATTERN`` word in the cycle before each symbol start
-       at the tap, so a later symbol start of the capture that the new
-       pattern makes not downlink discards it with reason 5. ``TDD_T0``
-       acts only until the slot counter is aligned (see the observation
-       chapter)
+     - the capture runs on with the coarse delay that ``OBS_ANT_CTRL``
+       reads in its start cycle, so a write in the start cycle itself acts
+       from the next capture. Clearing continuous mode or the antenna's
+       enable bit does not stop it, and hold acts when it finishes.
+       ``OBS_SETTLE`` is taken at each pick and a ``DL_PATTERN`` word in
+       the cycle before each symbol start at the tap, so a later symbol
+       start of the capture that the new pattern makes not downlink
+       discards it with reason 5. ``TDD_T0`` acts only until the slot
+       counter is aligned (``doc/observation.rst``, section Slot counter)
+   * - single-shot request (``OBS_CTRL`` bit 1) and an engine soft reset
+     - the reset clears a pending request. A request written between the
+       ``SOFT_RESET`` write that sets bit 8 and the one that clears it is
+       taken while the reset holds and is dropped as well, so software
+       writes it again after the release
    * - ``TDD_CTRL`` written while the slot counter runs
      - a slot strobe in the cycle of the write or later counts with the new
        length N, and a strobe in an earlier cycle with the old one. The
@@ -1995,9 +2029,9 @@ Where requests meet
        are judged by that slot's ``DL_PATTERN`` word. The next strobe wraps
        a counter at or past the new N - 1 to 0. The counter is not
        realigned to ``TDD_T0``, so after such a wrap pattern slot 0 starts
-       at that strobe (see the observation chapter). A capture that runs
-       meanwhile goes on, and is discarded with reason 5 at a later symbol
-       start that the new slot indices make not downlink
+       at that strobe (``doc/observation.rst``, section Slot counter). A
+       capture that runs meanwhile goes on, and is discarded with reason 5
+       at a later symbol start that the new slot indices make not downlink
    * - ``TDD_T0_LO`` or ``TDD_T0_HI`` written while the slot counter is
        not aligned
      - a slot strobe is compared with ``TDD_T0`` as it reads in the cycle

@@ -529,6 +529,28 @@ slice.
      - out
      - 1
      - to the schedule
+   * - ``capture_ant``, ``capture_epoch``, ``capture_bank``
+     - out
+     - 2, 32, 1
+     - antenna, ``epoch`` and ``act_bank`` of the last capture that
+       started, taken in its cycle c and held up to the next start, for the
+       adaptation engine
+   * - ``processing``
+     - in
+     - 1
+     - the adaptation engine processes a capture (``ENG_STATUS`` bit 0). No
+       capture starts, the bus port refuses every access, and the engine
+       read port is served only while it is high
+   * - ``cap_rd_en``, ``cap_rd_addr``
+     - in
+     - 1, 33
+     - engine read of one buffer word of each signal, word w (0 to 2047)
+       of x in bits 10:0, of u in bits 21:11 and of y in bits 32:22
+   * - ``cap_rd_data``
+     - out
+     - 768
+     - the words read, x in bits 255:0, u in bits 511:256 and y in bits
+       767:512, in the cycle after ``cap_rd_en``
    * - ``obs_ant_sel``, ``obs_settle``
      - out
      - 2, 1
@@ -545,10 +567,21 @@ slice.
      - out
      - 1
      - one-cycle events for ``IRQ_STATUS`` bits 24 and 25
-   * - ``s_cap_req_*``, ``s_cap_rsp_*``
-     - 
-     - 
-     - capture target port of the memory window
+   * - ``s_cap_req_valid``, ``s_cap_req_ready``
+     - in, out
+     - 1
+     - request handshake of the capture target port of the memory window
+       (``doc/architecture.rst``, section Memory window targets)
+   * - ``s_cap_req_write``, ``s_cap_req_addr``, ``s_cap_req_wdata``,
+       ``s_cap_req_wen``
+     - in
+     - 1, 14, 128, 4
+     - write, word index, write data and 32-bit word enables of a request
+   * - ``s_cap_rsp_valid``, ``s_cap_rsp_rdata``, ``s_cap_rsp_err``
+     - out
+     - 1, 128, 1
+     - response, read data and refusal, three cycles after the request is
+       accepted (see Bus access)
 
 The switch outputs leave ``hdfe_obs_capture`` because ``obs_settle`` is also
 the name of the settle time input of ``hdfe_obs_sched``.
