@@ -56,8 +56,8 @@ The matrix and coefficient memory answer bus reads only while no
 processing runs. Every phase can be aborted. An abort returns every unit to
 idle within a few cycles, writes nothing further to any memory, drops the
 builder's claim and releases the capture buffer. A LUT write that the LUT
-port accepted before the abort still completes in the idle bank, because
-the engine soft reset does not reach the LUT port. Processing is aborted by
+port accepted before an engine soft reset still completes in the idle
+bank, because that reset does not reach the LUT port. Processing is aborted by
 the engine soft reset, by a path soft reset of the antenna being
 processed, and by the antenna losing engine ownership of its banks or
 having ``ADAPT_CTRL`` bit 0 cleared (both unless the run is in matrix-only
