@@ -37,7 +37,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - high
      - A capture does not start while a token is in flight for its
        antenna, and an epoch change during a capture discards it.
-     - ``test_obs_top.py::test_flip_while_armed`` (flips 1 to 499 samples after a symbol start), ``hdfe_obs_check``
+     - ``test_obs_top.py::test_flip_while_armed`` (flips 1 to 499 samples after a symbol start), ``test_obs_top.py::test_discard_reason`` (a commit with and without a flip landing during a capture, which is discarded with reason 1), ``hdfe_obs_check``
    * - DR-3
      - The builder releases its claim when it requests the flip. Before the
        flip lands, a bus write or a software commit changes the bank or
@@ -49,7 +49,7 @@ severity, the fix now in the design, and the test or run that covers it.
        its flip passes the actuator or is refused (see DR-18 for where the
        claim is kept). Engine flips carry the expected epoch and bank and
        are refused at landing when either has changed.
-     - ``test_unit_commit.py::test_commit_engine`` (engine flip refusals on epoch and bank changes), ``test_unit_adapt.py::test_adapt_claim`` (claim held until the flip lands and the actuator shows the bank, or the flip is refused), ``test_unit_builder.py::test_builder_claim`` (the builder's own part of the claim, up to its flip request), ``test_loop_dr.py::test_dr3_claim_through_flip``
+     - ``test_unit_commit.py::test_commit_engine`` (engine flip refusals on epoch and bank changes), ``test_unit_adapt.py::test_adapt_claim`` (claim held until the flip lands and the actuator shows the bank, or the flip is refused), ``test_unit_builder.py::test_builder_claim`` (the builder's own part of the claim, up to its flip request), ``test_unit_probe.py::test_probe_builder_event_at_flip`` (an epoch or bank change in the cycle of the flip request withdraws it, and one a cycle later leaves the request standing), ``test_loop_dr.py::test_dr3_claim_through_flip``
    * - DR-4
      - A path soft reset while a commit is in flight either leaves the
        engine waiting for a token that never comes, or leaves working
@@ -59,7 +59,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - The path reset keeps the active group, clears pending and in-flight
        state, increments the epoch, and the first sample after release
        carries a forced token and flip that reload every working copy.
-     - ``test_path_dr.py::test_dr4_soft_reset_in_flight`` (seven phases), ``test_path_reset_placed.py::test_path_reset_in_evaluation`` and ``test_path_reset_placed.py::test_path_reset_on_flip`` (reset placed in the evaluation phase and one cycle before, on and after the flip request), ``test_eng_coef_status.py::test_coef_region_after_abort`` (path reset on every cycle of the coefficient writes, engine reset at their edges and middle), ``test_dir_reset.py::test_dir_reset_during_commit`` (four phases), ``test_unit_commit.py::test_commit_engine``, ``test_eng_abort.py::test_abort_phases`` (path soft reset in alignment and accumulation), ``test_loop_dr.py::test_dr4_path_reset_mid_iteration``
+     - ``test_path_dr.py::test_dr4_soft_reset_in_flight`` (seven phases), ``test_path_reset_placed.py::test_path_reset_in_evaluation`` and ``test_path_reset_placed.py::test_path_reset_on_flip`` (reset placed in the evaluation phase and one cycle before, on and after the flip request), ``test_eng_coef_status.py::test_coef_region_after_abort`` (path reset on every cycle of the coefficient writes, engine reset at their edges and middle), ``test_dir_reset.py::test_dir_reset_during_commit`` (four phases), ``test_unit_commit.py::test_commit_engine``, ``test_unit_probe.py::test_probe_engine_flip_at_path_reset`` (engine flip requested in the first cycle of a path reset, refused on the forced sample), ``test_eng_abort.py::test_abort_phases`` (path soft reset in alignment and accumulation), ``test_loop_dr.py::test_dr4_path_reset_mid_iteration``
    * - DR-5
      - A tag is armed and the timing unit then steps the time count past
        it or back to zero. The commit lands mid-symbol without a flag, or
@@ -67,7 +67,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - medium
      - Any time-count step other than +1 while a tag is armed rejects the
        tag with the reject flag.
-     - ``test_ctrl_commit.py::test_commit`` (tag at the lead and one inside it, forward and backward jumps, hold), ``test_unit_commit.py::test_commit_engine``, the ``prove`` task of ``commit.sby`` in ``make formal``
+     - ``test_ctrl_commit.py::test_commit`` (tag at the lead and one inside it, forward and backward jumps, hold), ``test_unit_commit.py::test_commit_engine``, ``test_unit_probe.py::test_probe_cancel_at_reject`` (a cancel in the cycle of the rejecting step), the ``prove`` task of ``commit.sby`` in ``make formal``
    * - DR-6
      - The engine flips to bank B while the shadow group still selects A.
        The next software commit of a trim value copies the whole group and
@@ -84,7 +84,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - The LUT banks belong to software while adaptation is disabled and
        to the engine while it is enabled. The other writer gets SLVERR or
        is not started.
-     - SLVERR on LUT writes while the engine owns the banks in ``test_ctrl_axi.py::test_window`` (``ctrl_lut_owner``), bus writes refused while the engine owns the banks and builds in ``test_unit_builder.py::test_builder_real_port``, builder writes refused unless the engine owns the banks in ``hdfe_lut_builder_check``, adaptation disabled in mid-run in ``test_eng_abort.py::test_abort_phases`` and ``test_loop_dr.py::test_dr7_tables_during_processing``
+     - SLVERR on LUT writes while the engine owns the banks in ``test_ctrl_axi.py::test_window`` (``ctrl_lut_owner``), bus writes refused while the engine owns the banks and builds in ``test_unit_builder.py::test_builder_real_port``, builder writes refused unless the engine owns the banks in ``hdfe_lut_port_bld_check`` (``builder_write_refused``), adaptation disabled in mid-run in ``test_eng_abort.py::test_abort_phases`` and ``test_loop_dr.py::test_dr7_tables_during_processing``
    * - DR-8
      - Fifteen 8 x 8 accumulator tiles waste lanes on the diagonal and need
        about 247,000 cycles against about 210,000 allowed.
@@ -127,7 +127,7 @@ severity, the fix now in the design, and the test or run that covers it.
      - high
      - The engine becomes owner only when no software commit carrying a
        flip is pending or in flight.
-     - ``test_ctrl_commit.py::test_commit`` (``ctrl_adapt_owner``, adaptation enabled while a flip commit is pending and in flight), ``test_unit_commit.py::test_commit_engine``, ``hdfe_commit_check``, the ``prove`` task of ``commit.sby`` in ``make formal`` (owner changes)
+     - ``test_ctrl_commit.py::test_commit`` (``ctrl_adapt_owner``, adaptation enabled while a flip commit is pending and in flight), ``test_unit_commit.py::test_commit_engine``, ``test_unit_probe.py::test_probe_software_flip_at_grab`` (a software flip request in the cycle the engine would take the banks), ``hdfe_commit_check``, the ``prove`` task of ``commit.sby`` in ``make formal`` (owner changes)
    * - DR-13
      - A pending software commit blocks a rollback flip, and when it lands
        it changes the epoch so that the rollback is refused as stale and the
@@ -171,7 +171,7 @@ severity, the fix now in the design, and the test or run that covers it.
        it writes anything, and refuses the write when a flip is pending.
        While it writes, a software flip request is refused and an engine
        flip does not land.
-     - the ``lut_write`` task of ``own.sby`` in ``make formal``, ``test_dir_lut_port.py::test_dir_flip_write_reset``, ``hdfe_commit_rules_check``
+     - the ``lut_write`` task of ``own.sby`` in ``make formal``, ``test_dir_lut_port.py::test_dir_flip_write_reset``, ``test_unit_probe.py::test_probe_engine_flip_meets_lut_write`` (an engine flip due while the port writes is refused), ``hdfe_commit_rules_check``
    * - DR-17
      - Slot strobes closer than the depth of the label queue overflow it,
        and later symbols are given the wrong slot, so uplink symbols can be
@@ -192,7 +192,7 @@ severity, the fix now in the design, and the test or run that covers it.
        5) and ends when the flip is refused or has passed the actuator, or
        on the antenna's path reset. The builder is free for another
        antenna from the cycle of its flip request.
-     - ``test_loop_idle_ant.py::test_idle_input`` and ``test_loop_idle_ant.py::test_idle_dac`` (input stopped and DAC ``tready`` held low on antenna 0 while the other antennas land two updates each, landing on the first accepted sample checked against the model), ``test_loop_idle_ant.py::test_idle_claim_access`` (bus write and software flip during the wait), ``test_loop_idle_ant.py::test_idle_path_reset`` (path reset during the wait), ``test_unit_adapt.py::test_adapt_claim``, ``test_unit_builder.py::test_builder_next_start``, the ``ready`` and ``release`` tasks of ``builder.sby`` in ``make formal`` and ``hdfe_builder_ready_check``
+     - ``test_loop_idle_ant.py::test_idle_input`` and ``test_loop_idle_ant.py::test_idle_dac`` (input stopped and DAC ``tready`` held low on antenna 0 while the other antennas land two updates each, landing on the first accepted sample checked against the model), ``test_loop_idle_ant.py::test_idle_claim_access`` (bus write and software flip during the wait), ``test_loop_idle_ant.py::test_idle_path_reset`` (path reset during the wait), ``test_loop_idle_ant.py::test_idle_disable`` (adaptation of the antenna switched off during the wait, the flip refused and the claim ended), ``test_loop_idle_ant.py::test_idle_engine_reset`` and ``test_loop_engine_reset.py::test_engine_reset_flip_pending`` (claim and flip kept through an engine reset), ``test_unit_adapt.py::test_adapt_claim``, ``test_unit_builder.py::test_builder_next_start``, the ``ready`` and ``release`` tasks of ``builder.sby`` in ``make formal`` and ``hdfe_builder_ready_check``
    * - DR-19
      - The observation schedule arms on an antenna whose input has stopped
        and waits for a symbol start that never comes, so no other antenna

@@ -99,9 +99,10 @@ the unit against a calculation written from its document.
        the schedule, the downlink labels and the bus port. The bench takes
        ``obs_single`` high in cycle t as a request taken in cycle t
    * - FP32 add and multiply
-     - ``dv/tests/test_unit_fp.py``: corner pairs and 400,000 random pairs
-       of each operation bit for bit against NumPy float32 with subnormals
-       flushed, and the latency of every result
+     - ``dv/tests/test_unit_fp.py``: every pair of the corner values and
+       80,000 random pairs (40,000 on each of two seeds) of each operation
+       bit for bit against NumPy float32 with subnormals flushed, and the
+       latency of every result
    * - alignment
      - ``dv/tests/test_unit_align.py``: lags -32 and 31, fractions across a
        sample, gains, phases and noise against the injected delay and gain,
@@ -152,9 +153,12 @@ the unit against a calculation written from its document.
        it are false
    * - LUT builder
      - ``dv/tests/test_unit_builder.py``: random coefficient sets bit for
-       bit against a NumPy FP32 evaluation, identity, saturation and
-       overflow, stale results, abort, the claim, the cycle budget, and
-       the real LUT port under bus traffic
+       bit against a NumPy FP32 evaluation, identity, saturation, infinite
+       and NaN values, stale results, abort and engine reset, the claim,
+       ``busy`` low in the flip request cycle with the other antenna's
+       build started in the next, the cycle budget, and the real LUT port
+       under bus traffic, also with a refused write, an abort, an engine
+       reset and an epoch change in mid-build
    * - commit engine and LUT builder where requests meet
      - ``dv/tests/test_unit_probe.py``: a cancel in the cycle in which a
        forward step, a backward step or a hold of the time count rejects an
@@ -169,9 +173,12 @@ the unit against a calculation written from its document.
        Refusal, reject and landing events may come in the cycle of the
        sample or the next. On the builder bench an epoch change, a live bank
        change, an abort and an engine reset are placed in the cycle of the
-       flip request and one cycle later. The epoch and bank changes in the
-       flip request cycle are marked as expected failures, because the
-       builder still requests the flip there
+       flip request and one cycle later. In the cycle of the request each
+       of them withdraws the flip. An epoch or bank change then ends the
+       build with ``done`` and a stale result, and an abort or engine reset
+       ends it without ``done``. One cycle later the flip request stands and
+       the result stays built. The builder is free and holds no claim at
+       the end of every case
    * - adaptation controller
      - ``dv/tests/test_unit_adapt.py``: the controller with stand-ins for
        the datapath units (start rules, every abort cause, bus refusals,
@@ -242,7 +249,8 @@ Top-level tests
        the ``TIME_LO`` latch
    * - ``test_ctrl_axi.py``
      - DECERR for every hole and bound, SLVERR for size, burst and partial
-       strobes, the worst-of-burst write response and LUT write ownership
+       strobes, the worst-of-burst write response, LUT write ownership and
+       a script burst written to the idle LUT bank and read back
    * - ``test_ctrl_resets.py``
      - the hardware reset, each path soft reset and the engine soft reset
        in mid-traffic, with an APB and an AXI access right after each, and
@@ -268,9 +276,12 @@ Top-level tests
    * - ``test_prot_shutdown.py``
      - the firing sample, the ramp to exactly zero, zeros until the fault
        is cleared and an unmute lands, the sticky fault and its interrupt,
-       the fault kept through a path reset (DR-11), and tag, symbol and
-       sample commits carrying a flip or an unmute landing one pair
-       before, on and after the firing pair
+       the fault kept through a path reset (DR-11), tag, symbol and sample
+       commits carrying a flip or an unmute landing one pair before, on and
+       after the firing pair, unmutes 10 and 20 pairs after it, and sample
+       commits accepted while the firing pair reaches the output. Each
+       commit lands whole (epoch, active group and bank) and the output
+       still reaches zero
    * - ``test_prot_meter.py``
      - meter windows on OFDM and a ramp to full scale, a commit inside a
        window, overrun, length and threshold changes, a path reset in mid
@@ -551,16 +562,17 @@ Formal proofs
 -------------
 
 ``make formal`` (``dv/formal/run_formal.py``) runs the SymbiYosys tasks
-below, three at a time, and fails when a task ends in any way other than
-the one listed, including an error, an undecided proof or its 600 s
-limit. The harnesses are read with the slang frontend of Yosys and proved
-with smtbmc and yices by k-induction or, for the LUT builder, with abc pdr,
-so every pass is unbounded. The tasks are ``prove`` and ``cover`` of
+below, one task for every two cores that it may use and at most three at a
+time, and fails when a task ends in any way other than the one listed,
+including an error, an undecided proof or its 600 s limit. The harnesses
+are read with the slang frontend of Yosys and proved with smtbmc and yices
+by k-induction or, for the LUT builder, with abc pdr, so every pass is
+unbounded. The tasks are ``prove`` and ``cover`` of
 ``dv/formal/commit/commit.sby``, ``pulse``, ``lut``, ``lut_write`` and
 ``cover`` of ``dv/formal/own/own.sby``, and ``ready``, ``release`` and
 ``cover`` of ``dv/formal/builder/builder.sby``. The induction depth or
-engine and the run time of each proof task are given in the table.
-Lemmas over the commit engine's registers (the ``inv_`` assertions of the
+engine and the run time of each proof task are given in the table. Lemmas
+over the commit engine's registers (the ``inv_`` assertions of the
 harness) close the induction and are proved with the properties.
 
 The commit engine tasks hold one ``hdfe_commit_engine`` and a model of its
@@ -730,8 +742,10 @@ task reaches a flip request in step 215 and a new ``start`` in the cycle
 after it. It runs with one LUT, ports that are always ready and answer in
 the next cycle, tags that never move and the datapath at its fastest,
 because a build of two LUTs takes over 400 cycles and a free search to that
-depth takes several minutes. The whole run takes about 1 minute with three
-jobs, most of it in the builder's cover task.
+depth takes several minutes. In the ``.ci/run`` runs listed in
+``doc/signoff.rst`` the formal stage took 30 s of wall time (46 s of CPU
+time) on four cores, 44 s on eight cores and 60 s on two, most of it in
+the builder's cover task.
 
 The exclusion of LUT writes and flips has three parts in the RTL: the
 port's second check, the refusal of a software flip request while the
@@ -917,18 +931,20 @@ The five corner cases of the requirements are
      -
      - 24
 
-These figures come from one ``.ci/run`` on a clean clone: every unit and
-top-level test of both builds, 1,024 runs of 16 benches, with the directed
-unit tests of the alignment's delay and step clamps, the solver's
-non-finite, subnormal and tiny inputs, the accumulator's block-exponent
-limits and the CFR excess limits. Three lines and three branches stay
-unhit: two lines and a branch of
-``hdfe_align_solve.v``, a case item (one line) of ``hdfe_solver_prep.v``,
-a branch of ``hdfe_ne_accum.v`` and a branch of ``hdfe_tx_ingress.v``. Three ranges of
-``doc/alignment.rst`` cannot be reached with its own arithmetic (the clamp
-of the first fractional lag, an inverse-gain shift above 32 and a zero W
-at a gain solve after a correlation peak), and the other points were not
-traced to a range of the specification.
+These figures come from one ``.ci/run`` on a clean clone with every unit
+and top-level test of both builds (1,024 runs of 16 benches), among them
+the directed unit tests of the alignment's delay and step clamps, the
+solver's non-finite, subnormal and tiny inputs, the accumulator's
+block-exponent limits and the CFR excess limits. The run came before the
+LUT builder's change to its stale check, so the points that this change
+added are not counted. Three lines and three branches stay unhit: two
+lines and a branch of ``hdfe_align_solve.v``, a case item (one line) of
+``hdfe_solver_prep.v``, a branch of ``hdfe_ne_accum.v`` and a branch of
+``hdfe_tx_ingress.v``. Three ranges of ``doc/alignment.rst`` cannot be
+reached with its own arithmetic (the clamp of the first fractional lag,
+an inverse-gain shift above 32 and a zero W at a gain solve after a
+correlation peak), and the other points were not traced to a range of
+the specification.
 
 Mutants
 -------
@@ -1112,11 +1128,13 @@ test`` on one antenna a build (large antenna 0, small antenna 1), checks
 the ACLR and latency targets, checks each solve against
 ``numpy.linalg.lstsq`` of the captured basis, compares the LUT contents
 that the builder writes with the model's bit for bit, and fails on a
-refusal or rollback. The figures below were measured on an earlier
-release. ``make aclr-loop`` was not run on this release or the two
-before it, and the RTL has changed since in the builder, the controller,
-the solver, the observation schedule, the capture buffer and the
-accumulator. ``test_loop_targets.py`` passed on this release.
+refusal or rollback. The figures below were measured by ``make
+aclr-loop`` on the commit before the register file's last change. The
+RTL has changed since, among other places in the register file and in
+the LUT builder's stale check in the cycle of its flip request, and
+``make aclr-loop`` was not run again. ``test_loop_targets.py`` passed in
+the ``.ci/run`` runs listed in ``doc/signoff.rst``, which came before
+the LUT builder's change.
 
 .. list-table:: Closed loop, measured by ``make aclr-loop``
    :header-rows: 1
@@ -1205,22 +1223,23 @@ unwritten macro word is seen only when it changes a known value.
    * - second run, macro models starting unknown
      - passes
 
-The netlist of ``make gate-synth`` holds 1,457,434 standard cells and 61
-macros when every module instance is counted. Icarus cannot compile it
-with an instance of the vendor model for every cell within the 8 GiB
-limit, because it spends several kilobytes on each instance, its port
-nets and the gates of its model. ``dv/gate/inline_cells.py`` therefore
-writes a simulation copy in which every combinational cell becomes one
-continuous assignment per output. The flip-flops and the macros stay
-instances of their models. The script reads the gate primitives of each
-vendor model, computes the output for every input combination of 0, 1
-and X, and writes the expression with the fewest operators that gives the
-same output on all of them. The vendor models are sums of products, and
-Icarus builds one gate for each operator, so an XOR cell costs five gates
-as written and one as ``^``. ``make gate`` then simulates every inlined
-cell type next to its vendor model on all input combinations and fails on
-any difference, and the script fails on a cell that is neither built from
-gate primitives, a flip-flop or latch of the library nor a memory macro.
+The netlist of ``make gate-synth`` holds 1,456,982 cells, 61 of them
+macros, when every module instance is counted. Icarus ran out of its 8 GiB
+limit compiling the netlist of the release before with an instance of the
+vendor model for every cell, because it spends several kilobytes on each
+instance, its port nets and the gates of its model.
+``dv/gate/inline_cells.py`` therefore writes a simulation copy in which
+every combinational cell becomes one continuous assignment per output. The
+flip-flops and the macros stay instances of their models. The script reads
+the gate primitives of each vendor model, computes the output for every
+input combination of 0, 1 and X, and writes the expression with the fewest
+operators that gives the same output on all of them. The vendor models are
+sums of products, and Icarus builds one gate for each operator, so an XOR
+cell costs five gates as written and one as ``^``. ``make gate`` then
+simulates every inlined cell type next to its vendor model on all input
+combinations and fails on any difference, and the script fails on a cell
+that is neither built from gate primitives, a flip-flop or latch of the
+library nor a memory macro.
 
 .. list-table:: Peak memory of Icarus on the CFR stage synthesized by the same script (99,277 cells)
    :header-rows: 1
@@ -1247,18 +1266,20 @@ gate primitives, a flip-flop or latch of the library nor a memory macro.
      - passes, the 9 combinational cell types of the netlist equal their
        vendor models on all 81 input combinations
    * - ``make gate``, inlined copy of the whole netlist
-     - passes, compiled in 144 s at 6.2 GiB and ran in 711 s at 2.1 GiB,
+     - passes, compiled in 109 s at 6.5 GB and ran in 713 s at 2.2 GB,
        every control output known from the last reset cycle on, trace
        equal to the first RTL run on 4,010 cycles, 47,200 digits known
        that the RTL leaves unknown
 
 ``make gate-engine-rtl`` runs the same testbench on the original netlist
-with the adaptation engine put back as RTL (``dv/gate/rtl_island.py``)
-and compares its trace with the first RTL run, so the other 569,288 cells
-are simulated with the vendor models themselves. ``make gate-units``
-takes the synthesized netlists of the layouts in ``GATE_UNIT_LAYOUTS``
-out of reset from X and fails when an output stays unknown, except the
-payloads without reset that the Makefile lists, each qualified by a valid
-or start output. ``dv/gate/unit_reset_tb.py`` writes the testbench of each
-unit, which holds every input at zero and every ``*rst_n`` port low for 16
-cycles and checks the outputs in the 32 cycles after the reset.
+with the adaptation engine put back as RTL (``dv/gate/rtl_island.py``) and
+compares its trace with the first RTL run, so the other cells are
+simulated with the vendor models themselves. It passed on the commit
+before the register file's last change, where 569,288 cells of that
+commit's netlist were simulated this way. ``make gate-units`` takes the
+synthesized netlists of the layouts in ``GATE_UNIT_LAYOUTS`` out of reset
+from X and fails when an output stays unknown, except the payloads without
+reset that the Makefile lists, each qualified by a valid or start output.
+``dv/gate/unit_reset_tb.py`` writes the testbench of each unit, which
+holds every input at zero and every ``*rst_n`` port low for 16 cycles and
+checks the outputs in the 32 cycles after the reset.
