@@ -117,8 +117,8 @@ the unit against a calculation written from its document.
        read nor ready after a reset or an abort until the next load
    * - accumulator and matrix memory
      - ``dv/tests/test_unit_accum.py``: random, OFDM through the PA model,
-       weak, hot and tiny captures (block exponents from -4 up), a clamped
-       peak, ``z_peak`` with exponent field 0 or 255 and beyond both ends of
+       weak, hot and tiny captures (block exponents -5, 3 and -14), a
+       clamped peak, ``z_peak`` with exponent field 0 or 255 and beyond both ends of
        the block-exponent clamp, stream gaps, abort and reset in mid-pass,
        every matrix word bit for bit against an independent implementation of
        ``doc/accumulator.rst`` and against float64 within its bound, the
