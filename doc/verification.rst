@@ -716,7 +716,9 @@ datapath chapter).
    * - the LUT builder's ``busy`` is low at the latest 7 cycles after
        ``done`` (``busy_after_done``)
      - release, pdr, 2 s
-     - none, the bound rests on the port timing
+     - ``free_within_bound``, which does not apply the bound while a LUT
+       port answer takes more than 8 cycles from acceptance, as the
+       behavioral ports of ``tb_builder`` do with response jitter
 
 The cover tasks reach, within 16 and 14 cycles, a tag and a symbol
 landing, a lead and a jump rejection, an engine flip landing while a

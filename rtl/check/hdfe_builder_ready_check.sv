@@ -31,6 +31,22 @@ module hdfe_builder_ready_check #(
     else if (done) ended_reg <= 1'b1;
   end
 
+  // A port answer later than 8 cycles after the request is taken lies outside
+  // the port timing that the release bound rests on, so such a wait exempts it.
+  localparam int ANSWER_LIMIT = 8;
+  localparam int RELEASE_LIMIT = 7;
+  logic [3:0] wait_reg;
+  logic overdue;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) wait_reg <= '0;
+    else if ((req_valid & req_ready) != '0) wait_reg <= 4'd1;
+    else if (rsp_valid != '0) wait_reg <= '0;
+    else if (asked_reg && wait_reg != 4'd15) wait_reg <= wait_reg + 4'd1;
+  end
+
+  assign overdue = asked_reg && (wait_reg >= 4'(ANSWER_LIMIT)) && (rsp_valid == '0);
+
   free_at_flip :
   assert property (@(posedge clk) disable iff (!rst_n) (flip_req != '0) |-> !busy)
   else $error("builder busy in the cycle of its flip request");
@@ -42,6 +58,10 @@ module hdfe_builder_ready_check #(
   free_after_done :
   assert property (@(posedge clk) disable iff (!rst_n) ended_reg |-> (!busy || asked_reg))
   else $error("builder busy after done with no request outstanding");
+
+  free_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> ##[0:RELEASE_LIMIT] (!busy || overdue))
+  else $error("builder busy 7 cycles after done with every port answer in time");
 
   // next build right behind a flip request
   logic flip_reg;
