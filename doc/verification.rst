@@ -713,6 +713,12 @@ datapath chapter).
        (``ready_at_flip``, ``ready_at_done``, ``ready_after_done``)
      - ready, pdr, 2 s
      - ``free_at_flip``, ``free_at_done``, ``free_after_done``
+   * - the LUT builder requests a flip only while the antenna's epoch and
+       live bank equal ``flip_epoch`` and ``flip_bank`` in that cycle, and
+       ``done`` with ``built`` high comes only with a flip request
+       (``flip_on_tag``, ``built_with_flip``)
+     - ready
+     - ``flip_at_tag``, ``built_needs_flip``
    * - the LUT builder's ``busy`` is low at the latest 7 cycles after
        ``done`` (``busy_after_done``)
      - release, pdr, 2 s

@@ -3,37 +3,43 @@
 module hdfe_lut_builder_check #(
     parameter int NUM_ANT = 4
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               halt,
-    input logic               run,
-    input logic               claim,
-    input logic               outstanding,
-    input logic               done,
-    input logic [NUM_ANT-1:0] flip_req,
-    input logic [NUM_ANT-1:0] req_valid,
-    input logic               request,
-    input logic               req_accept,
-    input logic               req_write,
-    input logic               req_bank,
-    input logic               tag_bank,
-    input logic [        1:0] ant,
-    input logic               acc_blend_read,
-    input logic               acc_addend_read,
-    input logic               buf_diff_read,
-    input logic               buf_addend_read,
-    input logic               buf_ext_read,
-    input logic               buf_pack_write,
-    input logic               buf_ext_write,
-    input logic               add_in,
-    input logic               product_valid,
-    input logic               pow_issue,
-    input logic               pow_first_round,
-    input logic               pow_out_valid,
-    input logic [        2:0] pow_round,
-    input logic [        2:0] pow_out_power,
-    input logic [        5:0] pow_issue_entry,
-    input logic [        5:0] pow_out_entry
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  halt,
+    input logic                  run,
+    input logic                  claim,
+    input logic                  outstanding,
+    input logic                  done,
+    input logic                  done_out,
+    input logic                  built,
+    input logic [   NUM_ANT-1:0] flip_req,
+    input logic [          31:0] flip_epoch,
+    input logic                  flip_bank,
+    input logic [NUM_ANT*32-1:0] epoch,
+    input logic [   NUM_ANT-1:0] act_bank,
+    input logic [   NUM_ANT-1:0] req_valid,
+    input logic                  request,
+    input logic                  req_accept,
+    input logic                  req_write,
+    input logic                  req_bank,
+    input logic                  tag_bank,
+    input logic [           1:0] ant,
+    input logic                  acc_blend_read,
+    input logic                  acc_addend_read,
+    input logic                  buf_diff_read,
+    input logic                  buf_addend_read,
+    input logic                  buf_ext_read,
+    input logic                  buf_pack_write,
+    input logic                  buf_ext_write,
+    input logic                  add_in,
+    input logic                  product_valid,
+    input logic                  pow_issue,
+    input logic                  pow_first_round,
+    input logic                  pow_out_valid,
+    input logic [           2:0] pow_round,
+    input logic [           2:0] pow_out_power,
+    input logic [           5:0] pow_issue_entry,
+    input logic [           5:0] pow_out_entry
 );
 
   // requests
@@ -87,6 +93,23 @@ module hdfe_lut_builder_check #(
   assert property (@(posedge clk) disable iff (!rst_n) (flip_req != '0) |=> (flip_req == '0))
   else $error("flip request longer than one cycle");
 
+  // antennas whose epoch and live bank equal the flip tag
+  logic [NUM_ANT-1:0] on_tag;
+
+  always_comb begin
+    for (int a = 0; a < NUM_ANT; a++) begin
+      on_tag[a] = (epoch[a*32+:32] == flip_epoch) && (act_bank[a] == flip_bank);
+    end
+  end
+
+  flip_at_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) (flip_req & ~on_tag) == '0)
+  else $error("flip request while the antenna's epoch or live bank differs from the flip tag");
+
+  built_needs_flip :
+  assert property (@(posedge clk) disable iff (!rst_n) (done_out && built) |-> (flip_req != '0))
+  else $error("done with built high and no flip request");
+
   // datapath memory ports
   acc_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) !(acc_blend_read && acc_addend_read))
@@ -125,7 +148,13 @@ bind hdfe_lut_builder hdfe_lut_builder_check #(
     .claim          (claim_reg),
     .outstanding    (outstanding_reg),
     .done           (done_reg),
+    .done_out       (done),
+    .built          (built),
     .flip_req       (flip_req),
+    .flip_epoch     (flip_epoch),
+    .flip_bank      (flip_bank),
+    .epoch          (epoch),
+    .act_bank       (act_bank),
     .req_valid      (m_lut_req_valid),
     .request        (req_valid),
     .req_accept     (req_accept),

@@ -185,6 +185,21 @@ module hdfe_builder_formal #(
     ready_at_done: assert (!done || !busy || (stale && |asked_reg));
     if (rst_n) ready_after_done: assert (!ended_reg || !busy || |asked_reg);
   end
+
+  // antennas whose epoch and live bank equal the flip tag
+  reg [NUM_ANT-1:0] on_tag;
+  integer slot;
+
+  always @* begin
+    for (slot = 0; slot < NUM_ANT; slot = slot + 1) begin
+      on_tag[slot] = (epoch[slot*32+:32] == flip_epoch) && (act_bank[slot] == flip_bank);
+    end
+  end
+
+  always @* begin
+    flip_on_tag: assert ((flip_req & ~on_tag) == {NUM_ANT{1'b0}});
+    built_with_flip: assert (!(done && built) || |flip_req);
+  end
 `endif
 
 endmodule
