@@ -725,10 +725,18 @@ datapath chapter).
        (``ready_at_flip``, ``ready_at_done``, ``ready_after_done``)
      - ready, pdr, 2 s
      - ``free_at_flip``, ``free_at_done``, ``free_after_done``
+   * - the LUT builder requests a flip only while the antenna's epoch and
+       live bank equal ``flip_epoch`` and ``flip_bank`` in that cycle, and
+       ``done`` with ``built`` high comes only with a flip request
+       (``flip_on_tag``, ``built_with_flip``)
+     - ready
+     - ``flip_at_tag``, ``built_needs_flip``
    * - the LUT builder's ``busy`` is low at the latest 7 cycles after
        ``done`` (``busy_after_done``)
      - release, pdr, 2 s
-     - none, the bound rests on the port timing
+     - ``free_within_bound``, which does not apply the bound while a LUT
+       port answer takes more than 8 cycles from acceptance, as the
+       behavioral ports of ``tb_builder`` do with response jitter
 
 The cover tasks reach, within 16 and 14 cycles, a tag and a symbol
 landing, a lead and a jump rejection, an engine flip landing while a
