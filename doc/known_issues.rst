@@ -121,14 +121,14 @@ points are given in ``doc/signoff.rst``.
        cycles long, and a 64-bit count of 368.64 MHz cycles wraps after
        about 1,600 years.
    * - The bound of 7 cycles from ``done`` to a low ``busy`` of the LUT
-       builder (``busy_after_done``, task ``release`` of ``make formal``)
-       has no concurrent assertion in a bound checker, so it is not checked
-       in simulation.
-     - The proof assumes that every LUT port request is answered within 8
-       cycles, and ``hdfe_dpd_check.sv`` asserts the port's response times,
-       but the bound on ``busy`` itself was not written as an assertion.
-       Found by reading the property table of ``doc/verification.rst`` and
-       ``rtl/check``. Every other property of the table has one.
+       builder (``free_within_bound`` in ``hdfe_builder_ready_check.sv``) is
+       not checked while a LUT port answer is late, and the unit bench
+       checks it in 6 runs, none at the worst-case port timing.
+     - The unit bench's stand-in LUT ports answer a write 8 cycles plus a
+       jitter after taking it, beyond the 8 cycles of ``doc/datapath.rst``,
+       so the assertion exempts a port answer overdue by more than 8
+       cycles, as the proof of task ``release`` of ``make formal`` assumes.
+       The proof covers every port timing within the specification.
    * - The solver bench does not feed infinite or NaN Gram and cross
        entries.
      - The block words cannot hold them. Words whose rounding to FP32
