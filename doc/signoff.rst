@@ -33,7 +33,11 @@ at a time (``SYN_JOBS``), which took 33 min 41 s wall at 3.3 GB peak with
 two layouts on the same machine. It was run before the last changes of
 the CFR delay line's sideband register and of the register file, and
 ``make synth`` of ``hdfe_cfr_stage`` and ``hdfe_apb_regs`` on this
-release's RTL gave their rows. Every unit meets 2,712 ps. Paths from the
+release's RTL gave their rows. The LUT builder's row comes from
+``make synth`` of ``hdfe_lut_builder`` alone on commit 09ae3f0, whose
+builder equals this release's. Its worst path is the new one from
+``epoch`` through the tag compare to ``built``, which the builder gates in
+the cycle of its flip request. Every unit meets 2,712 ps. Paths from the
 ``rst_n`` port are not timed before placement. The unit runs used to
 exclude the top's soft reset registers by name as well, which also
 excluded the capture unit's registered copy of its antenna's path reset,
@@ -83,9 +87,9 @@ on their own.
      - 5,553.4
      - 193.0
    * - hdfe_lut_builder (3 macros)
-     - 36,414
-     - 5,880.4
-     - 287.6
+     - 36,737
+     - 5,897.8
+     - 131.0
    * - hdfe_apb_regs
      - 30,233
      - 3,883.5
@@ -175,9 +179,11 @@ crosses a wire between units and is checked with the others. The
 registers of the glue modules belong to no unit run, so the report also
 gives the worst path into the registers of each glue instance.
 
-``make sta-top`` was run on the RTL and constraints of commit a9c1a6f,
-which equal this release's. It took 271 s at 6.3 GB peak after its own
-run of ``make gate-synth`` (480 s at 3.5 GB). Every path between units
+``make sta-top`` was run on the RTL and constraints of commit 09ae3f0,
+which equal this release's (only bound checkers, which are not
+synthesized, changed in ``rtl/`` since). It took 194 s at 6.3 GB peak
+after its own run of ``make gate-synth`` (404 s at 3.5 GB), beside two
+layouts, and gave the same paths as its run on the release before. Every path between units
 meets 2,712 ps. The worst of 12,302 wires between units has 323.3 ps of
 slack, and 470 further wires carry no constrained path.
 
