@@ -158,7 +158,15 @@ the unit against a calculation written from its document.
        ``busy`` low in the flip request cycle with the other antenna's
        build started in the next, the cycle budget, and the real LUT port
        under bus traffic, also with a refused write, an abort, an engine
-       reset and an epoch change in mid-build
+       reset and an epoch change in mid-build. An epoch change in the cycle
+       after the first, a middle or the last write is taken ends the build
+       while that write waits for its answer at the latest cycle of the port
+       timing, so ``busy`` must fall exactly 7 cycles after ``done``. The
+       middle and last cases also run on the real LUT port. The stand-in
+       ports answer at the port timing of ``doc/datapath.rst``, and a
+       response jitter of n brings answers up to n cycles earlier, but never
+       later. They check a write only when they take it, not again in the
+       next cycle as the real port does
    * - commit engine and LUT builder where requests meet
      - ``dv/tests/test_unit_probe.py``: a cancel in the cycle in which a
        forward step, a backward step or a hold of the time count rejects an

@@ -249,6 +249,9 @@ def check_error_distribution(case, out, ant, bank, scale, mu):
     return np.mean(errors), np.std(errors)
 
 
+# The stand-in ports answer a read 2 cycles and a write 8 cycles after taking
+# it, as the bus port does. A jitter of n spreads writes over 8 - n to 8 cycles
+# and reads over 1 to 2.
 RANDOM_CASES = [
     # seed, scale, mu, ready percentage, response jitter
     (1, 0x4000, 0x4000, 100, 0),
@@ -332,6 +335,7 @@ def test_builder_stale(simulator, kind, label, offset):
     num_lut, num_coef, binary = simulator
     rng = np.random.default_rng(30 + offset)
     case = Case(rng, num_lut, num_coef)
+    # writes answered in 6 to 8 cycles, reads in 1 to 2
     status, out = run(binary, case, f"l{num_lut}_stale_{label}{offset}", seed=offset,
                       event_at=offset, event_kind=kind, ready_pct=70, jitter=2)
     common_checks(status)
@@ -350,6 +354,52 @@ def test_builder_stale(simulator, kind, label, offset):
     check_untouched(case, out, {(0, 1)})
 
 
+def write_position(where, num_lut):
+    return {"first": 1, "middle": num_lut * 8 + 5, "last": num_lut * 16}[where]
+
+
+def check_written_prefix(case, out, count, scale, mu):
+    """The first count words of the idle bank hold the new entries, the rest of it is unchanged."""
+    expected, _ = expected_tables(case.coefs, case.coef_map, case.live(0, 0), scale, mu, case.num_lut)
+    got = written_bank(case, out, 0, 1)
+    for word in range(LUT_SLOTS * ENTRIES // 4):
+        k, first = divmod(4 * word, ENTRIES)
+        for j in range(first, first + 4):
+            if word < count:
+                want = entry_word(expected[k][0][j], expected[k][1][j])
+            else:
+                want = int(case.mirror[case.index(0, 1, k, j)])
+            value = got[k][j] if k < case.num_lut else int(out[case.index(0, 1, k, j)])
+            assert value == want, f"word {word} entry {j}: {value:08x}, want {want:08x}"
+    check_untouched(case, out, {(0, 1)})
+
+
+def check_release_at_bound(status, writes):
+    assert status["done"] >= 0 and status["flip"] < 0
+    assert (status["stale"], status["built"], status["saturated"]) == (1, 0, 0)
+    assert status["writes"] == writes
+    assert status["refused"] == 0 and status["late_accepts"] == 0 and status["after_refuse"] == 0
+    assert status["release"] == status["done"]
+    assert status["busy_at_done"] == 1
+    assert status["free_wait"] == 7, "busy was meant to fall exactly at the bound"
+
+
+@pytest.mark.parametrize("ready", [100, 60])
+@pytest.mark.parametrize("where", ["first", "middle", "last"])
+def test_builder_stale_release(simulator, where, ready):
+    """An epoch change in the cycle after a write is taken ends the build while the write waits its
+    8 cycles, so busy falls exactly 7 cycles after done and the write completes."""
+    num_lut, num_coef, binary = simulator
+    rng = np.random.default_rng(100 + ready)
+    case = Case(rng, num_lut, num_coef)
+    count = write_position(where, num_lut)
+    status, out = run(binary, case, f"l{num_lut}_stale_release_{where}{ready}", seed=ready,
+                      event_write=count, event_kind=0, ready_pct=ready)
+    common_checks(status)
+    check_release_at_bound(status, count)
+    check_written_prefix(case, out, count, 0x4000, 0x4000)
+
+
 @pytest.mark.parametrize("kind,label", [(3, "abort"), (4, "reset")])
 @pytest.mark.parametrize("offset", [5, 700, 1400, 2600])
 def test_builder_abort(simulator, kind, label, offset):
@@ -357,6 +407,7 @@ def test_builder_abort(simulator, kind, label, offset):
     num_lut, num_coef, binary = simulator
     rng = np.random.default_rng(40 + offset)
     case = Case(rng, num_lut, num_coef)
+    # writes answered in 5 to 8 cycles, reads in 1 to 2
     status, out = run(binary, case, f"l{num_lut}_{label}{offset}", seed=offset,
                       event_at=offset, event_kind=kind, ready_pct=80, jitter=3)
     common_checks(status)
@@ -493,6 +544,22 @@ def test_builder_real_port_halt(port_simulator, kind, offset):
     if kind in (3, 4):
         assert status["done"] < 0
     check_untouched(case, out, {(0, 1)})
+
+
+@pytest.mark.parametrize("bus", [0, 40])
+@pytest.mark.parametrize("where", ["middle", "last"])
+def test_builder_real_port_release(port_simulator, where, bus):
+    """The stale end with a write waiting, on the real LUT ports, whose writes take the full 8 cycles."""
+    num_lut, num_coef, binary = port_simulator
+    rng = np.random.default_rng(110 + bus)
+    case = Case(rng, num_lut, num_coef)
+    count = write_position(where, num_lut)
+    status, out = run(binary, case, f"l{num_lut}_port_release_{where}{bus}", seed=bus + 1,
+                      event_write=count, event_kind=0, bus_pct=bus)
+    common_checks(status)
+    check_release_at_bound(status, count)
+    assert status["bus_writes_ok"] == 0
+    check_written_prefix(case, out, count, 0x4000, 0x4000)
 
 
 @pytest.mark.parametrize("mu", [0x0000, 0x4000, 0x8000])

@@ -152,6 +152,7 @@ module tb_builder;
   int claim_gaps;
   int busy_at_flip;
   int busy_at_done;
+  int free_wait;
   int second_start;
   int second_flip;
   int second_done;
@@ -310,11 +311,36 @@ module tb_builder;
 
   assign req_ready = ready_draw & ~port_busy;
 
+  // A read or a write refused at its first check is answered 2 cycles after
+  // it is taken and a passing write 8 cycles after, as the bus port does. The
+  // jitter brings answers up to that many cycles earlier, down to 1, and
+  // every draw can still give the latest cycle.
+  function automatic int answer_cycles(int latest);
+    int earliest;
+    earliest = (latest - jitter > 1) ? latest - jitter : 1;
+    return earliest + int'($urandom % (latest - earliest + 1));
+  endfunction
+
   always @(posedge clk) begin
     for (int a = 0; a < NUM_ANT; a++) begin
       ready_draw[a] <= ($urandom % 100) < ready_pct;
       rsp_valid[a]  <= 1'b0;
-      if (port_busy[a]) begin
+
+      // take a request
+      if (req_valid[a] && req_ready[a]) begin
+        logic bank;
+        bank = req_addr[8];
+        port_write[a] = req_write;
+        port_addr[a] = req_addr;
+        port_data[a] = req_wdata;
+        port_refuse[a] = (req_addr[7:4] >= NUM_LUT) ||
+            (req_write && (!eng_owner[a] || tok_busy[a] || bank == act_bank[a] ||
+                           bank == work_bank[a]));
+        port_wait[a] = answer_cycles((req_write && !port_refuse[a]) ? 8 : 2) - 1;
+      end
+
+      // answer it
+      if (port_busy[a] || (req_valid[a] && req_ready[a])) begin
         if (port_wait[a] == 0) begin
           port_busy[a] <= 1'b0;
           rsp_valid[a] <= 1'b1;
@@ -326,19 +352,9 @@ module tb_builder;
             rsp_rdata[a*WORD_W+32*e+:32] <= port_refuse[a] ? 32'd0 : mirror[index];
           end
         end else begin
+          port_busy[a] <= 1'b1;
           port_wait[a]--;
         end
-      end else if (req_valid[a] && req_ready[a]) begin
-        logic bank;
-        bank = req_addr[8];
-        port_busy[a] <= 1'b1;
-        port_write[a] = req_write;
-        port_addr[a] = req_addr;
-        port_data[a] = req_wdata;
-        port_wait[a] = (req_write ? 6 : 0) + $urandom % (jitter + 1);
-        port_refuse[a] = (req_addr[7:4] >= NUM_LUT) ||
-            (req_write && (!eng_owner[a] || tok_busy[a] || bank == act_bank[a] ||
-                           bank == work_bank[a]));
       end
     end
   end
@@ -398,20 +414,32 @@ module tb_builder;
   end
 
 
-  // an event the builder must react to, given in cycles after the start
+  // an event the builder must react to, given in cycles after the start, or
+  // with event_write at the edge that takes that builder write, so the tag
+  // moves in the cycle after the write is taken
   logic rst_init_n;
   logic rst_event_n;
+  int event_write;
+  int event_cycle;
+  int event_writes;
 
   assign rst_n = rst_init_n & rst_event_n;
 
   always @(posedge clk) begin
+    bit write_taken;
+    bit fire;
     if (!started) begin
       abort <= 1'b0;
       rst_event_n <= 1'b1;
     end else begin
       abort <= 1'b0;
-      if (cycle - start_cycle == event_at + 2) rst_event_n <= 1'b1;
-      if (cycle - start_cycle == event_at) begin
+      write_taken = req_valid[build_ant] && req_ready[build_ant] && req_write;
+      if (write_taken) event_writes++;
+      if (event_write > 0) fire = write_taken && event_writes == event_write;
+      else fire = cycle - start_cycle == event_at;
+      if (event_cycle >= 0 && cycle - start_cycle == event_cycle + 2) rst_event_n <= 1'b1;
+      if (event_cycle < 0 && fire) begin
+        event_cycle = cycle - start_cycle;
         halted <= 1'b1;
         case (event_kind)
           0: epoch[build_ant*32+:32] <= epoch[build_ant*32+:32] + 1;
@@ -429,10 +457,13 @@ module tb_builder;
 
   always @(posedge clk) begin
     claim_prev <= claim;
+    if (started && done_cycle >= 0 && free_wait < 0 && !busy)
+      free_wait = cycle - start_cycle - done_cycle;
     if (started && done) begin
       if (done_cycle < 0) begin
         done_cycle   = cycle - start_cycle;
         busy_at_done = busy;
+        if (!busy) free_wait = 0;
       end else if (second != 0 && second_done < 0) begin
         second_done = cycle - start_cycle;
       end else begin
@@ -487,6 +518,7 @@ module tb_builder;
     if (!$value$plusargs("jitter=%d", jitter)) jitter = 0;
     if (!$value$plusargs("event_at=%d", event_at)) event_at = -1;
     if (!$value$plusargs("event_kind=%d", event_kind)) event_kind = 0;
+    if (!$value$plusargs("event_write=%d", event_write)) event_write = 0;
     if (!$value$plusargs("flip_mode=%d", flip_mode)) flip_mode = 0;
     if (!$value$plusargs("flip_delay=%d", flip_delay)) flip_delay = 3;
     if (!$value$plusargs("pass_delay=%d", pass_delay)) pass_delay = 40;
@@ -511,6 +543,7 @@ module tb_builder;
     claim_gaps = 0;
     busy_at_flip = -1;
     busy_at_done = -1;
+    free_wait = -1;
     second_start = -1;
     second_flip = -1;
     second_done = -1;
@@ -523,6 +556,8 @@ module tb_builder;
     pass_wait = 0;
     halted = 1'b0;
     started = 1'b0;
+    event_cycle = -1;
+    event_writes = 0;
 `ifndef TB_REAL_PORT
     port_busy = '0;
 `endif
@@ -620,6 +655,7 @@ module tb_builder;
     $fdisplay(out_file, "claim_gaps %0d", claim_gaps);
     $fdisplay(out_file, "busy_at_flip %0d", busy_at_flip);
     $fdisplay(out_file, "busy_at_done %0d", busy_at_done);
+    $fdisplay(out_file, "free_wait %0d", free_wait);
     $fdisplay(out_file, "second_start %0d", second_start);
     $fdisplay(out_file, "second_flip %0d", second_flip);
     $fdisplay(out_file, "second_done %0d", second_done);
