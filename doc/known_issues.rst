@@ -120,15 +120,13 @@ points are given in ``doc/signoff.rst``.
      - The path from the commit engine to the actuator is hundreds of
        cycles long, and a 64-bit count of 368.64 MHz cycles wraps after
        about 1,600 years.
-   * - The bound of 7 cycles from ``done`` to a low ``busy`` of the LUT
-       builder (``free_within_bound`` in ``hdfe_builder_ready_check.sv``) is
-       not checked while a LUT port answer is late, and the unit bench
-       checks it in 6 runs, none at the worst-case port timing.
-     - The unit bench's stand-in LUT ports answer a write 8 cycles plus a
-       jitter after taking it, beyond the 8 cycles of ``doc/datapath.rst``,
-       so the assertion exempts a port answer overdue by more than 8
-       cycles, as the proof of task ``release`` of ``make formal`` assumes.
-       The proof covers every port timing within the specification.
+   * - The stand-in LUT ports of the builder's unit bench refuse a write
+       only when they take it, never at the second check in the next cycle
+       as the LUT port does, so they give no 3-cycle refusal.
+     - A bank change in the cycle after a write is taken is refused by the
+       real port in ``test_unit_builder.py::test_builder_real_port_release``
+       and the top-level tests, but the stand-in stale tests check
+       ``refused`` 0 partly because of this gap.
    * - The solver bench does not feed infinite or NaN Gram and cross
        entries.
      - The block words cannot hold them. Words whose rounding to FP32

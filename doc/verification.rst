@@ -743,8 +743,8 @@ datapath chapter).
        ``done`` (``busy_after_done``)
      - release, pdr, 2 s
      - ``free_within_bound``, which does not apply the bound while a LUT
-       port answer takes more than 8 cycles from acceptance, as the
-       behavioral ports of ``tb_builder`` do with response jitter
+       port answer takes more than 8 cycles from acceptance, as the proof
+       assumes. No port of the benches answers that late.
 
 The cover tasks reach, within 16 and 14 cycles, a tag and a symbol
 landing, a lead and a jump rejection, an engine flip landing while a
