@@ -123,10 +123,10 @@ points are given in ``doc/signoff.rst``.
    * - The stand-in LUT ports of the builder's unit bench refuse a write
        only when they take it, never at the second check in the next cycle
        as the LUT port does, so they give no 3-cycle refusal.
-     - A bank change in the cycle after a write is taken is refused by the
-       real port in ``test_unit_builder.py::test_builder_real_port_release``
-       and the top-level tests, but the stand-in stale tests check
-       ``refused`` 0 partly because of this gap.
+     - The second check runs only where the real LUT port is used
+       (``test_unit_builder.py::test_builder_real_port_release`` and the
+       top-level tests). The stand-in stale tests' check of ``refused`` 0
+       holds partly because of this gap.
    * - The solver bench does not feed infinite or NaN Gram and cross
        entries.
      - The block words cannot hold them. Words whose rounding to FP32
