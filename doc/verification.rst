@@ -426,6 +426,20 @@ Top-level tests
        ``ENG_CTRL`` written one cycle before and in a run's start cycle and
        ``COEF_MAP`` in it and the cycle after, and a label loss meeting the
        ``OBS_CTRL`` bit 3 write that clears ``OBS_STATUS`` bit 6
+   * - ``test_probe_spec.py``
+     - reset values and stored bits of the engine settings, ``IRQ_ENABLE``,
+       ``SOFT_RESET`` and ``COEF_MAP`` (bit 7 of a byte, words beyond
+       ``NUM_COEF`` / 4), writes refused by the read-only engine,
+       observation and adaptation status registers, writes with ``pstrb``
+       zero at read-only, refused and unlisted addresses, address bits 1:0
+       ignored in every register block, the decode order of AXI write beats
+       with a partial or empty strobe, ``irq`` cycle by cycle against a
+       landing, a W1C and ``IRQ_ENABLE`` writes, also in the cycle of the
+       event, ``tready`` of a path and of the observation input cycle by
+       cycle around ``SOFT_RESET`` writes, ``METER_WINDOW`` after
+       ``METER_LEN`` 0, 1 and 3, and 17 refused solves with the refusal
+       limit off, after which ``ADAPT_REFUSE`` reads 17 and the consecutive
+       count 15
 
 Directed transmit-path tests
 ----------------------------
