@@ -247,6 +247,19 @@ Top-level tests
      - the hardware reset, each path soft reset and the engine soft reset
        in mid-traffic, with an APB and an AXI access right after each, and
        the other antennas' DAC streams unchanged beat for beat
+   * - ``test_probe_resets.py``
+     - the hardware reset, a path soft reset of the last antenna and the
+       engine soft reset, each alone while every stream runs at full rate,
+       with the port handshakes checked cycle by cycle. Every stream, the
+       APB and both AXI address channels are offered a transfer in each
+       cycle of the hardware reset, which meets a LUT read and a capture
+       buffer write burst, and the addresses held through it must be taken
+       in the first cycle after it. A LUT read burst spans the path reset,
+       and capture buffer, matrix and LUT bursts span the engine reset,
+       with each capture buffer beat's response computed from the cycle in
+       which the buffer takes it. An APB read starts in the first cycle
+       after each soft reset. The hardware reset's check of
+       ``s_axis_obs_tready`` is a strict xfail (see ``doc/known_issues.rst``)
    * - ``test_path_bitexact.py``
      - every DAC beat against the model on random and OFDM stimulus on
        several antennas at once, with gaps and backpressure, no sample

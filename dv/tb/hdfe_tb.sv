@@ -531,6 +531,7 @@ module hdfe_tb
   `include "tests_eng.svh"
   `include "tests_loop.svh"
   `include "tests_meet.svh"
+  `include "tests_probe_reset.svh"
 
   initial begin
     string script;
@@ -547,6 +548,7 @@ module hdfe_tb
       if (!found) eng_dispatch(test, found);
       if (!found) loop_dispatch(test, found);
       if (!found) meet_dispatch(test, found);
+      if (!found) probe_dispatch(test, found);
       if (!found) fail($sformatf("no test named %s", test));
     end else begin
       fail("neither +SCRIPT nor +TEST given");
