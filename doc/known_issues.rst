@@ -213,7 +213,7 @@ points are given in ``doc/signoff.rst``.
        says the same of ``rst_n``. With the observation source valid in
        every cycle, a reset of 24 cycles was followed by two low cycles,
        so one beat offered in the second cycle waits a cycle. The engine
-       soft reset meets its cycles exactly. The small build was run.
+       soft reset meets its cycles exactly. Both builds show it.
        Neither the RTL nor the documents were changed.
    * - The unit SDC counts input delays from the ideal clock edge while each
        layout's registers capture on the propagated clock, so the setup
