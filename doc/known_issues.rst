@@ -191,17 +191,6 @@ points are given in ``doc/signoff.rst``.
      - Its macros' clocks arrive 100 to 150 ps after its registers' at the
        BC corner, and 1,764 hold buffers pay for it. No detailed route has
        finished, so the final slew figures are not known.
-   * - ``s_axis_obs_tready`` is low in the second cycle after ``rst_n``
-       rises, one cycle longer than specified (strict xfail of
-       ``test_probe_resets.py::test_hardware_reset`` with
-       ``hw_obs_ready``).
-     - ``doc/interface.rst`` has the port low in a hardware reset and in
-       the cycle after it and high otherwise, and ``doc/observation.rst``
-       says the same of ``rst_n``. With the observation source valid in
-       every cycle, a reset of 24 cycles was followed by two low cycles,
-       so one beat offered in the second cycle waits a cycle. The engine
-       soft reset meets its cycles exactly. Both builds show it.
-       Neither the RTL nor the documents were changed.
    * - The unit SDC counts input delays from the ideal clock edge while each
        layout's registers capture on the propagated clock, so the setup
        checks of input paths are optimistic by the capturing register's

@@ -83,7 +83,7 @@ module hdfe_top #(
   always @(posedge clk) begin
     if (!rst_n) begin
       path_rst_n_reg   <= {NUM_ANT{1'b0}};
-      engine_rst_n_reg <= 1'b0;
+      engine_rst_n_reg <= 1'b1;
     end else begin
       path_rst_n_reg   <= ~soft_path_rst;
       engine_rst_n_reg <= !soft_engine_rst;
@@ -91,7 +91,9 @@ module hdfe_top #(
   end
 
   // The hardware reset reaches every unit directly, so the ports are quiet
-  // from the first cycle of reset, before the registered copies settle.
+  // from the first cycle of reset, before the registered copies settle. The
+  // engine copy resets high, so the engine leaves reset with rst_n and the
+  // observation tready stays low for one cycle only after rst_n rises.
   wire [NUM_ANT-1:0] path_rst_n;
   wire               engine_rst_n;
   wire [NUM_ANT-1:0] path_tready;

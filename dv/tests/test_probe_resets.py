@@ -61,26 +61,16 @@ def verdict(result, check, meaning):
     assert result.passed, result.summary()
 
 
-OBS_LATE = pytest.mark.xfail(
-    strict=True,
-    reason="s_axis_obs_tready is low in the second cycle after rst_n rises, "
-           "specified high from that cycle (doc/known_issues.rst)")
-
-
-def cases(checks, late=()):
-    return [pytest.param(check, marks=OBS_LATE) if check in late else check for check in checks]
-
-
-@pytest.mark.parametrize("check", cases(HARDWARE, late=("hw_obs_ready",)))
+@pytest.mark.parametrize("check", list(HARDWARE))
 def test_hardware_reset(sim, check):
     verdict(run_probe(sim, "probe_reset_hw"), check, HARDWARE[check])
 
 
-@pytest.mark.parametrize("check", cases(PATH))
+@pytest.mark.parametrize("check", list(PATH))
 def test_path_reset(sim, check):
     verdict(run_probe(sim, "probe_reset_path"), check, PATH[check])
 
 
-@pytest.mark.parametrize("check", cases(ENGINE))
+@pytest.mark.parametrize("check", list(ENGINE))
 def test_engine_reset(sim, check):
     verdict(run_probe(sim, "probe_reset_engine"), check, ENGINE[check])
