@@ -114,6 +114,15 @@ points are given in ``doc/signoff.rst``.
        write in every single cycle.
      - The window refuses LUT beats at about 16 beats in 38 cycles. The
        formal proofs of ``make formal`` cover every cycle for one antenna.
+   * - The write bursts of ``test_probe_spec2.py::test_wlast_not_checked``
+       whose ``wlast`` is out of step with ``awlen`` run with every
+       assertion of the simulation off, those of the design's checkers
+       included.
+     - AXI4 forbids such a burst, so the bound bus checker stops the run on
+       it. Verilator 5.052 ignores the scope argument of ``$assertoff``
+       (a scoped call also silenced an assertion outside its scope in a
+       trial), so the bus checker cannot be switched off alone. The test's
+       own checks of the responses and the data stay on.
    * - The formal proof of the LUT port assumes that a flip takes at least
        15 cycles from its landing to the actuator, and every proof assumes
        that the time count never wraps.

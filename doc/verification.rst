@@ -459,6 +459,19 @@ Top-level tests
        ``METER_LEN`` 0, 1 and 3, and 17 refused solves with the refusal
        limit off, after which ``ADAPT_REFUSE`` reads 17 and the consecutive
        count 15
+   * - ``test_probe_spec2.py``
+     - write bursts whose ``wlast`` comes early, on no beat, one beat late
+       or mid-burst, each answered OKAY once after ``awlen`` + 1 beats and
+       read back. The bound bus checker stops a run on such a burst, so
+       every assertion is off while one runs. ``TDD_CTRL`` 63 and 41
+       against 0 by the spacing of capture starts when slot 0 alone has a
+       downlink symbol, slots of 20 symbols in which only symbols 0 to 13
+       start a capture, ``OBS_CTRL`` writes without byte 0 that start no
+       capture, ``OVP_CTRL`` 7 with a threshold that only a 64-sample mean
+       separates, ``OUT_RAMP`` 0 and CFR half lengths 129 and 255 against
+       the model, a saturated build with the saturation limit off that
+       requests its flip, and 16 rollbacks with the rollback limit off,
+       after which ``ADAPT_ROLLBK`` reads 16 and the consecutive count 15
 
 Directed transmit-path tests
 ----------------------------

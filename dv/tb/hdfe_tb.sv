@@ -532,6 +532,7 @@ module hdfe_tb
   `include "tests_loop.svh"
   `include "tests_meet.svh"
   `include "tests_probe_spec.svh"
+  `include "tests_probe_spec2.svh"
 
   initial begin
     string script;
@@ -549,6 +550,7 @@ module hdfe_tb
       if (!found) loop_dispatch(test, found);
       if (!found) meet_dispatch(test, found);
       if (!found) probe_dispatch(test, found);
+      if (!found) probe2_dispatch(test, found);
       if (!found) fail($sformatf("no test named %s", test));
     end else begin
       fail("neither +SCRIPT nor +TEST given");

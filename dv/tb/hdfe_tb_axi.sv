@@ -51,6 +51,9 @@ module hdfe_tb_axi
 
   int gap_percent;
   int stall_percent;
+  // when not negative, wlast is driven on this beat of every write burst
+  // instead of the last one, and on no beat if the burst is shorter
+  int wlast_beat;
   logic [31:0] rng_aw;
   logic [31:0] rng_w;
   logic [31:0] rng_b;
@@ -74,6 +77,7 @@ module hdfe_tb_axi
     rng_ar = seed_mix(seed, 204);
     rng_r = seed_mix(seed, 205);
     errors = 0;
+    wlast_beat = -1;
     writes_started = 0;
     writes_done = 0;
     reads_started = 0;
@@ -146,7 +150,7 @@ module hdfe_tb_axi
           end
           wdata  <= data[i];
           wstrb  <= strb[i];
-          wlast  <= (i == beats - 1);
+          wlast  <= wlast_beat < 0 ? i == beats - 1 : i == wlast_beat;
           wvalid <= 1'b1;
           do @(posedge clk); while (wready !== 1'b1);
         end
@@ -323,6 +327,10 @@ module hdfe_tb_axi
                expect_resp
            )
            ));
+  endtask
+
+  task automatic set_wlast(input int beat);
+    wlast_beat = beat;
   endtask
 
   task automatic write1(input logic [23:0] addr, input logic [127:0] data, input logic [15:0] strb,

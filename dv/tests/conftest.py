@@ -137,6 +137,7 @@ def pytest_xdist_make_scheduler(config, log):
 SECONDS = {
     "test_idle_dac": (720, 115),
     "test_idle_input": (695, 115),
+    "test_rollback_count_saturates": (405, 170),
     "test_loop_targets": (185, 60),
     "test_coef_region_after_abort": (130, 40),
     "test_engine_reset_in_build": (115, 30),
