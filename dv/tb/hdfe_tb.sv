@@ -533,6 +533,7 @@ module hdfe_tb
   `include "tests_meet.svh"
   `include "tests_probe_spec.svh"
   `include "tests_probe_reset.svh"
+  `include "tests_probe_spec2.svh"
 
   initial begin
     string script;
@@ -551,6 +552,7 @@ module hdfe_tb
       if (!found) meet_dispatch(test, found);
       if (!found) probe_dispatch(test, found);
       if (!found) reset_probe_dispatch(test, found);
+      if (!found) probe2_dispatch(test, found);
       if (!found) fail($sformatf("no test named %s", test));
     end else begin
       fail("neither +SCRIPT nor +TEST given");
