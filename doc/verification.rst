@@ -1185,12 +1185,8 @@ the ACLR and latency targets, checks each solve against
 ``numpy.linalg.lstsq`` of the captured basis, compares the LUT contents
 that the builder writes with the model's bit for bit, and fails on a
 refusal or rollback. The figures below were measured by ``make
-aclr-loop`` on the commit before the register file's last change. The
-RTL has changed since, among other places in the register file and in
-the LUT builder's stale check in the cycle of its flip request, and
-``make aclr-loop`` was not run again. ``test_loop_targets.py`` passed in
-the ``.ci/run`` runs listed in ``doc/signoff.rst``, which came before
-the LUT builder's change.
+aclr-loop`` on this release's RTL (commit 9ba2614), in 929 s at 3.1 GB
+peak beside two layouts.
 
 .. list-table:: Closed loop, measured by ``make aclr-loop``
    :header-rows: 1
@@ -1201,7 +1197,7 @@ the LUT builder's change.
      - ``ADAPT_LAT_MAX``
    * - large build, antenna 0
      - -32.40 dBc
-     - -58.54 dBc
+     - -58.51 dBc
      - 301,491
    * - large build, antenna 1 (second PA)
      - -33.57 dBc
@@ -1209,7 +1205,7 @@ the LUT builder's change.
      - 301,491
    * - large build, antenna 2 (third PA)
      - -32.89 dBc
-     - -60.22 dBc
+     - -60.24 dBc
      - 301,491
    * - large build, antenna 3 (fourth PA)
      - -32.76 dBc
@@ -1217,7 +1213,7 @@ the LUT builder's change.
      - 301,491
    * - small build, antenna 0
      - -32.35 dBc
-     - -57.81 dBc
+     - -57.82 dBc
      - 227,640
    * - small build, antenna 1 (second PA)
      - -33.52 dBc

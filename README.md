@@ -115,8 +115,8 @@ channel filter (the unfiltered signal leaks -41.6 dBc into the adjacent
 channel). The loop runs at the reset values, writes no engine register,
 coefficient map or delay, and has no refusal or rollback.
 `test_loop_targets.py` checks the same targets in `make test` on one
-antenna a build. `make papr` (3 min 42 s), `make aclr` and
-`make aclr-loop` ran on the commit before the register file's last change.
+antenna a build. `make aclr-loop` (15 min 29 s with its testbench
+builds), `make papr` and `make aclr` ran on this version's RTL.
 
 ## Release state
 
