@@ -165,36 +165,36 @@ points are given in ``doc/signoff.rst``.
      - The counters double a top-level simulation, and the closed-loop
        tests hit no point of their own. The list is taken with pytest's
        ``--hdfe-lines all`` and ``dv/coverage/report.py --by-test``
-       (``doc/verification.rst``, Coverage). The coverage figures of the
-       README come from the last whole ``.ci/run``, in which every
-       top-level test still ran with counters, and have not been measured
-       with the list.
+       (``doc/verification.rst``, Coverage). It was not taken again after
+       the top-level probe tests of this release were added, and they run
+       without counters.
    * - The order in which ``make test`` hands out tests comes from a fixed
        table of durations in ``dv/tests/conftest.py``, measured once.
      - As tests change, the order gets worse but never wrong.
-   * - ``.ci/run`` misses its target of 3 hours of CPU time, and a 2-core
-       run beside other work took more than two hours.
+   * - No 2-core run of ``.ci/run`` was made on this version, and only
+       one run of it stayed within 3 hours of CPU time.
      - On clean clones with an empty HOME on this 8-core machine, a run
        on every core took 42 min 13 s and 4.84 hours, a run on two cores
        beside four layouts 121 min 52 s and 3.93 hours, and a run on four
-       cores, the number ``.ci/run`` now keeps to, 60 min 40 s and 3.77
-       hours (``doc/signoff.rst``, Continuous integration). The test
-       stage takes 11,752 to 14,785 CPU seconds, most of it in the
-       closed-loop tests, and CPU time per test grows with the load of
-       the machine. A 2-core run on an idle machine was not made.
-   * - Layout is incomplete. 7 of the 20 layouts of ``make pnr`` are
+       cores, the number ``.ci/run`` keeps to, 60 min 40 s and 3.77 hours,
+       all on earlier commits. The run on four cores of this version took
+       45 min 20 s and 2.67 hours (``doc/signoff.rst``, Continuous
+       integration). Its test stage took 8,392 CPU seconds against 11,752
+       to 14,785 before, although it ran 98 more tests, and the difference
+       was not traced. CPU time per test grows with the load of the
+       machine, so a 2-core machine may still need close to two hours.
+   * - Layout is incomplete. 18 of the 20 layouts of ``make pnr`` are
        routed on this release's sources with no unrouted net, no router
        DRC violation, no slew or capacitance violation and positive setup
-       and hold slack at both corners, the LUT builder among them. 11 are
-       routed on earlier commits that were not recorded, without the slew
-       and capacitance check, and were not run again. The register file
-       (small build) and the capture buffer have no detailed route, and
-       ``make pnr`` as a whole has not been run. Both are listed as misses
-       after four or five attempts.
+       and hold slack at both corners. The register file (small build)
+       and the capture buffer have no detailed route, and ``make pnr`` as
+       a whole has not been run. Both are listed as misses after four or
+       five attempts.
      - The register file's route was killed by the kernel at 9.4 GB
        beside the LUT builder's 12.3 GB route and a test run, and the
        capture buffer's route passed 14.8 GB in its first pass and was
-       stopped to keep memory for the final ``.ci/run``.
+       stopped to keep memory for a ``.ci/run``. Neither was run again on
+       this release.
    * - The capture buffer's layout has 40 max-slew violations after global
        route (worst 508 ps against 320 ps on the release before).
      - Its macros' clocks arrive 100 to 150 ps after its registers' at the

@@ -179,11 +179,12 @@ crosses a wire between units and is checked with the others. The
 registers of the glue modules belong to no unit run, so the report also
 gives the worst path into the registers of each glue instance.
 
-``make sta-top`` was run on the RTL and constraints of commit 09ae3f0,
-which equal this release's (only bound checkers, which are not
-synthesized, changed in ``rtl/`` since). It took 194 s at 6.3 GB peak
-after its own run of ``make gate-synth`` (404 s at 3.5 GB), beside two
-layouts, and gave the same paths as its run on the release before. Every path between units
+``make sta-top`` was run on commit 9ba2614, whose RTL and constraints
+equal this release's. It took 199 s at 6.3 GB peak after its own run of
+``make gate-synth`` (410 s at 3.5 GB), beside a layout and a ``.ci/run``.
+Its report is the same as that of its run on 09ae3f0, before the reset
+value of the engine's reset copy in ``hdfe_top.v`` changed, and its
+paths are those of the release before. Every path between units
 meets 2,712 ps. The worst of 12,302 wires between units has 323.3 ps of
 slack, and 470 further wires carry no constrained path.
 
@@ -264,19 +265,26 @@ because with the default margin its macro write address failed hold at
 the BC corner by 11.7 ps after the route. ``make pnr`` as a whole has not
 been run.
 
-The layouts below ran on commit 4096716 with ``make pnr-NAME`` after one
-``make pnr-src``, up to four at a time on six cores, beside
-``.ci/run`` runs. ``git diff 4096716`` shows no change of
-``rtl/``, ``syn/config.mk`` or ``syn/hdfe.sdc`` up to this release.
-Each row is printed by ``syn/pnr_report.py``, and each layout has no
-unrouted net, no router DRC violation and no max-slew or
-max-capacitance violation at the WC or BC corner. Slack is given in ps,
-and cells are counted after layout without fill and tap cells.
+The layouts below ran with ``make pnr-NAME`` after one ``make pnr-src``,
+on commit 4096716 (up to four at a time on six cores, beside ``.ci/run``
+runs) or on commit 09ae3f0 (up to three at a time with four, two and two
+cores, beside unit and top-level test runs). From 4096716 to this
+release ``git diff`` shows changes of ``rtl/`` in
+``hdfe_lut_builder.v``, whose layout ran again on 09ae3f0, in
+``hdfe_top.v``, which no layout contains, and in the bound checkers of
+``rtl/check/``, which are not synthesized. From 09ae3f0 on only
+``hdfe_top.v`` and ``rtl/check/`` changed. ``syn/config.mk`` and
+``syn/hdfe.sdc`` are unchanged from 4096716 to this release. Each row is
+printed by ``syn/pnr_report.py``, and each layout has no unrouted net,
+no router DRC violation and no max-slew or max-capacitance violation at
+the WC or BC corner. Slack is given in ps, and cells are counted after
+layout without fill and tap cells.
 
 .. list-table:: Layouts of this release, ``make pnr``
    :header-rows: 1
 
    * - layout
+     - commit
      - size
      - cells
      - macros
@@ -289,6 +297,7 @@ and cells are counted after layout without fill and tap cells.
      - minutes
      - peak GB
    * - hdfe_tx_ingress
+     - 4096716
      - whole
      - 910
      - 0
@@ -301,6 +310,7 @@ and cells are counted after layout without fill and tap cells.
      - 8
      - 0.9
    * - hdfe_commit_engine
+     - 4096716
      - whole
      - 1,705
      - 0
@@ -313,6 +323,7 @@ and cells are counted after layout without fill and tap cells.
      - 12
      - 1.1
    * - hdfe_adapt_ctrl_mem (of hdfe_adapt_engine)
+     - 4096716
      - whole
      - 1,378
      - 0
@@ -325,6 +336,7 @@ and cells are counted after layout without fill and tap cells.
      - 10
      - 1.1
    * - hdfe_obs_sched
+     - 4096716
      - whole
      - 6,443
      - 0
@@ -337,6 +349,7 @@ and cells are counted after layout without fill and tap cells.
      - 44
      - 2.7
    * - hdfe_dpd_mag (of hdfe_dpd_basis)
+     - 4096716
      - sub-unit
      - 6,631
      - 0
@@ -348,19 +361,8 @@ and cells are counted after layout without fill and tap cells.
      - 48.1
      - 23
      - 2.5
-   * - hdfe_lut_builder
-     - whole
-     - 41,725
-     - 3
-     - 6,505.3
-     - 44.2%
-     - 20.0
-     - 60.1
-     - 304.4
-     - 6.8
-     - 112
-     - 12.3
    * - hdfe_adapt_regs (of hdfe_adapt_engine)
+     - 4096716
      - whole
      - 13,978
      - 0
@@ -372,27 +374,21 @@ and cells are counted after layout without fill and tap cells.
      - 58.0
      - 78
      - 5.5
-
-The layouts below were routed on earlier commits, which were not
-recorded, so it is not shown that their sources equal this release's.
-``syn/pnr_report.py`` did not check slew and capacitance when they ran,
-and their work folders are gone. They were not run again.
-
-.. list-table:: Layouts of earlier commits, ``make pnr``
-   :header-rows: 1
-
-   * - layout
-     - size
-     - cells
-     - macros
-     - area (um2)
-     - utilization
-     - setup WC
-     - hold WC
-     - setup BC
-     - hold BC
-     - state
+   * - hdfe_lut_builder
+     - 09ae3f0
+     - whole
+     - 41,135
+     - 3
+     - 6,462.8
+     - 43.8%
+     - 7.0
+     - 59.7
+     - 290.9
+     - 21.0
+     - 43
+     - 12.7
    * - hdfe_adapt_ctrl
+     - 09ae3f0
      - whole
      - 14,098
      - 0
@@ -402,8 +398,10 @@ and their work folders are gone. They were not run again.
      - 28.8
      - 352.5
      - 29.3
-     - routed, 0 DRC, commit not recorded
+     - 23
+     - 4.5
    * - hdfe_hb_interp
+     - 09ae3f0
      - whole
      - 13,539
      - 0
@@ -413,8 +411,10 @@ and their work folders are gone. They were not run again.
      - 37.2
      - 1,285.4
      - 51.3
-     - routed, 0 DRC, commit not recorded
+     - 21
+     - 4.4
    * - hdfe_out_trim (of hdfe_tx_output)
+     - 09ae3f0
      - sub-unit
      - 17,764
      - 0
@@ -424,8 +424,10 @@ and their work folders are gone. They were not run again.
      - 69.3
      - 901.8
      - 51.6
-     - routed, 0 DRC, commit not recorded
+     - 15
+     - 5.5
    * - hdfe_cfr_gen (one of a CFR stage's 8 pulse generators)
+     - 09ae3f0
      - sub-unit
      - 10,991
      - 0
@@ -435,8 +437,10 @@ and their work folders are gone. They were not run again.
      - 39.3
      - 325.1
      - 50.8
-     - routed, 0 DRC, commit not recorded
+     - 16
+     - 3.8
    * - hdfe_ne_lane (one of the accumulator's 68 lanes)
+     - 09ae3f0
      - sub-unit
      - 10,792
      - 0
@@ -446,8 +450,10 @@ and their work folders are gone. They were not run again.
      - 48.5
      - 1,033.7
      - 26.9
-     - routed, 0 DRC, commit not recorded
+     - 14
+     - 3.6
    * - hdfe_align_corr (2 of the correlator's 16 lanes)
+     - 09ae3f0
      - reduced
      - 16,980
      - 0
@@ -457,8 +463,10 @@ and their work folders are gone. They were not run again.
      - 53.0
      - 1,465.9
      - 47.3
-     - routed, 0 DRC, commit not recorded
+     - 21
+     - 5.2
    * - hdfe_solver_cmac (of hdfe_solver)
+     - 09ae3f0
      - sub-unit
      - 23,968
      - 0
@@ -468,8 +476,10 @@ and their work folders are gone. They were not run again.
      - 51.7
      - 1,075.4
      - 25.0
-     - routed, 0 DRC, commit not recorded
+     - 33
+     - 7.3
    * - hdfe_polar_clip
+     - 09ae3f0
      - whole
      - 26,989
      - 0
@@ -479,8 +489,10 @@ and their work folders are gone. They were not run again.
      - 36.2
      - 987.7
      - 49.2
-     - routed, 0 DRC, commit not recorded
+     - 24
+     - 8.1
    * - hdfe_axi_window
+     - 09ae3f0
      - whole
      - 14,005
      - 0
@@ -490,8 +502,10 @@ and their work folders are gone. They were not run again.
      - 31.9
      - 393.7
      - 50.3
-     - routed, 0 DRC, commit not recorded, two releases before
+     - 27
+     - 5.6
    * - hdfe_dpd_lut_lane (one of the actuator's 24 LUT lanes)
+     - 09ae3f0
      - sub-unit
      - 11,741
      - 1
@@ -501,8 +515,10 @@ and their work folders are gone. They were not run again.
      - 8.9
      - 1,330.5
      - 37.5
-     - routed, 0 DRC, commit not recorded, two releases before
+     - 19
+     - 4.0
    * - hdfe_adapt_mat (of hdfe_adapt_engine)
+     - 09ae3f0
      - whole
      - 24,632
      - 8
@@ -512,7 +528,14 @@ and their work folders are gone. They were not run again.
      - 60.2
      - 1,001.9
      - 50.0
-     - routed, 0 DRC, commit not recorded
+     - 60
+     - 9.0
+
+The eleven layouts of 09ae3f0 other than the LUT builder had last been
+routed on commits that were not recorded. On 09ae3f0 they gave the same
+cells, area and slack as then, and now pass the slew and capacitance
+check as well. The LUT builder's layout, run again for its change of
+the stale check, closes setup at the WC corner with 7.0 ps.
 
 The layouts below did not finish. The table gives the cells after
 synthesis and the worst WC slack after the last step that finished.
@@ -645,7 +668,7 @@ the mutant copies, which share one cache. Both stages print its hits and
 misses.
 
 CI aims at half an hour on 8 cores, and the run is held to 3 hours of
-CPU time so that a 2-core machine finishes within two hours. Three runs
+CPU time so that a 2-core machine finishes within two hours. Four runs
 of this release were made on clean clones with an empty HOME on this
 8-core machine. The first (commit 4096716, every core, nothing else
 running) took 42 min 13 s and 4.84 hours of CPU time. The second (the
@@ -654,55 +677,73 @@ six cores) took 121 min 52 s and 3.93 hours. Eight test workers doubled
 the CPU time of a test for little wall time, so ``.ci/run`` now uses at
 most four cores (``CI_CORES``). The third (commit ba698cb, four cores,
 beside one layout for its first 20 minutes) took 60 min 40 s and 3.77
-hours. Every run passed, and each misses the 3-hour target.
+hours. The fourth (commit 8fe8973, four cores, beside a layout and
+``make sta-top`` on the other four cores) took 45 min 20 s and 2.67
+hours, with 1,019 tests against 921 before. Every run passed. The fourth
+is the only one within 3 hours of CPU time, and the lower CPU time of its
+test stage was not traced to a change of the tests or the builds. No
+2-core run was made on this commit.
 
-.. list-table:: Stages of the three ``.ci/run`` runs, wall and CPU time in s
+.. list-table:: Stages of the four ``.ci/run`` runs, wall and CPU time in s
    :header-rows: 1
 
    * - stage
      - 8 cores
      - 2 cores, beside layouts
      - 4 cores
+     - 4 cores, 8fe8973
    * - setup
      - 3 / 3
      - 5 / 4
      - 3 / 3
+     - 2 / 2
    * - lint
      - 44 / 44
      - 46 / 46
      - 46 / 45
+     - 26 / 26
    * - test
      - 1,875 / 14,785
      - 6,124 / 12,174
      - 2,961 / 11,752
+     - 2,276 / 8,392
    * - elab
      - 47 / 64
      - 52 / 60
      - 40 / 49
+     - 33 / 40
    * - coverage
      - 5 / 4
      - 6 / 5
      - 4 / 4
+     - 2 / 2
    * - formal
      - 44 / 69
      - 60 / 68
      - 30 / 46
+     - 27 / 40
    * - mutants
      - 374 / 2,065
      - 830 / 1,522
      - 460 / 1,409
+     - 287 / 945
    * - equiv
      - 116 / 360
      - 189 / 282
      - 96 / 273
+     - 67 / 182
    * - all
      - 2,533 / 17,418
      - 7,312 / 14,161
      - 3,640 / 13,582
+     - 2,720 / 9,629
 
-The 8-core and 2-core runs passed 904 tests, the 4-core run 919 with 2
-strict xfails (``test_unit_probe.py``). Coverage was 99.8% of lines and
-of branches with 61 of 61 cover points in each.
+The 8-core and 2-core runs passed 904 tests, the third run 919 with 2
+strict xfails (``test_unit_probe.py``) and the fourth 1,019. Coverage
+was 99.8% of lines and of branches with 61 of 61 cover points in each.
+In the fourth run, where only the top-level tests of ``LINE_TESTS`` and
+the unit benches count lines and branches, it was 1,448 of 1,451 lines
+and 1,580 of 1,583 branches.
 
 The test stage is bound by simulation. Line and branch instrumentation
 doubles the time of a top-level simulation (a closed-loop step of the
@@ -753,15 +794,16 @@ same path from the capture sideband to the downlink flag as before.
 Layout
 ~~~~~~
 
-The detailed route bounds what runs on this machine. It took 12.3 GB
-for the LUT builder (41,725 cells, 3 macros, 112 minutes), more than
-9.4 GB for the register file at the small build's parameters and more
-than 14.8 GB for the capture buffer, so two such routes do not fit
-beside a test run in its 23 GB. The register file's route was killed by
-the kernel, and the capture buffer's was stopped. This was the fifth
-attempt at the register file and the fourth at the capture buffer, so
-both are listed as misses. Thirteen layouts were not run again on this
-release.
+The detailed route bounds what runs on this machine. It took 12.7 GB
+for the LUT builder (41,135 cells, 3 macros), more than 9.4 GB for the
+register file at the small build's parameters and more than 14.8 GB for
+the capture buffer, so two such routes do not fit beside a test run in
+its 23 GB. 18 of the 20 layouts are routed on this release's sources.
+The register file's route was killed by the kernel, and the capture
+buffer's was stopped, both on commit 4096716. That was the fifth attempt
+at the register file and the fourth at the capture buffer, so both are
+listed as misses and were not run again. ``make pnr`` as a whole has not
+been run.
 
 The unit SDC counts input delays from the ideal clock edge while each
 layout's registers capture on the propagated clock, so the setup checks

@@ -979,7 +979,7 @@ The five corner cases of the requirements are
      - 99.8% (1,448 of 1,451 points)
    * - branches of the shipped RTL
      - 90%
-     - 99.8% (1,578 of 1,581 points)
+     - 99.8% (1,580 of 1,583 points)
    * - cover points hit
      - every one
      - 61 of 61
@@ -987,13 +987,13 @@ The five corner cases of the requirements are
      -
      - 24
 
-These figures come from one ``.ci/run`` on a clean clone with every unit
-and top-level test of both builds (1,024 runs of 16 benches), among them
-the directed unit tests of the alignment's delay and step clamps, the
-solver's non-finite, subnormal and tiny inputs, the accumulator's
-block-exponent limits and the CFR excess limits. The run came before the
-LUT builder's change to its stale check, so the points that this change
-added are not counted. Three lines and three branches stay unhit: two
+These figures come from the ``.ci/run`` of commit 8fe8973 on a clean
+clone, with every unit and top-level test of both builds (1,150 runs of
+16 benches), among them the directed unit tests of the alignment's delay
+and step clamps, the solver's non-finite, subnormal and tiny inputs, the
+accumulator's block-exponent limits and the CFR excess limits. The unit
+benches and the top-level tests of ``LINE_TESTS`` count lines and
+branches. Three lines and three branches stay unhit: two
 lines and a branch of ``hdfe_align_solve.v``, a case item (one line) of
 ``hdfe_solver_prep.v``, a branch of ``hdfe_ne_accum.v`` and a branch of
 ``hdfe_tx_ingress.v``. Three ranges of ``doc/alignment.rst`` cannot be

@@ -100,12 +100,12 @@ with the slang plugin, Icarus Verilog and GNU time.
 | alignment error power without noise, through the receiver model, gains 0.25 to 1.5 | -65 dB or less (`doc/alignment.rst`) | -66.0 to -68.2 dB | `make test` (`test_eng_model.py`) |
 | condition check at reset values: captures accepted, degenerate cases refused | every one | 24 of 24 captures a build accepted, every tone, copy, collinear, empty and too-few case refused | `make test` (`test_unit_solver.py`) |
 | input-to-DAC latency across every commit kind | fixed | 443 input samples | `make test` (`test_path_commits.py`) |
-| line and branch coverage of the RTL, both builds, unit and top-level tests | 90% each | 99.8% (1,448 of 1,451 points) of lines and 99.8% (1,578 of 1,581) of branches, 24 exclusions with reasons | `make coverage` |
+| line and branch coverage of the RTL, both builds, unit and top-level tests | 90% each | 99.8% (1,448 of 1,451 points) of lines and 99.8% (1,580 of 1,583) of branches, 24 exclusions with reasons | `make coverage` |
 | cover points of the test plan | every one hit | 61 of 61 | `make coverage` |
-| clock at the slow corner | 368.64 MHz (2,712 ps) | every unit of `make synth` meets 2,712 ps before placement (worst setup slack +56.2 ps, `hdfe_tx_output`). `make sta-top` finds every path between units at +323.3 ps or better on the gate-synth netlist, apart from 13 port-only wires of the register file (listed in `doc/signoff.rst`). 7 of the 20 layouts are routed on this release with positive setup and hold slack and no DRC, slew or capacitance violation at the WC and BC corners, 11 were routed on earlier unrecorded commits, the register file and the capture buffer have no detailed route, and the whole large-build top has no layout (listed) | `make synth`, `make pnr` |
+| clock at the slow corner | 368.64 MHz (2,712 ps) | every unit of `make synth` meets 2,712 ps before placement (worst setup slack +56.2 ps, `hdfe_tx_output`). `make sta-top` finds every path between units at +323.3 ps or better on the gate-synth netlist, apart from 13 port-only wires of the register file (listed in `doc/signoff.rst`). 18 of the 20 layouts are routed on this release's sources with positive setup and hold slack (worst +7.0 ps, the LUT builder at WC) and no DRC, slew or capacitance violation at the WC and BC corners. The register file and the capture buffer have no detailed route, and the whole large-build top has no layout (listed) | `make synth`, `make pnr` |
 | formal proofs of commit and bank ownership (one antenna) and of the builder's readiness after its flip request (two antennas) | every property | 9 of 9 tasks pass, every property unbounded (k-induction at depths 6 to 12, abc pdr for the builder) | `make formal` |
 | mutants | every one killed or proved equivalent, at most two waived | 45 rows: 37 killed by a testbench check, 6 proved equivalent, 2 waived (M16, M21), no survivor left | `make mutants`, `make equiv` |
-| `.ci/run` on a clean clone with an empty HOME | 30 minutes on 8 cores, 3 hours of CPU time, a 2-core machine within two hours | every core: 42 min 13 s, 4.84 h; 2 cores beside layouts: 121 min 52 s, 3.93 h; 4 cores (now the default): 60 min 40 s, 3.77 h (missed, listed; stages in `doc/signoff.rst`) | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME | 30 minutes on 8 cores, 3 hours of CPU time, a 2-core machine within two hours | 4 cores (the default) on this version: 45 min 20 s and 2.67 h. Earlier: every core 42 min 13 s and 4.84 h, 2 cores beside layouts 121 min 52 s and 3.93 h, 4 cores 60 min 40 s and 3.77 h. No 2-core run on this version (listed; stages in `doc/signoff.rst`) | `.ci/run` |
 
 PAPR and EVM are taken at the 737.28 Msps DAC output of the large build
 on one slot of 14 symbols, where the RTL matches the model bit for bit.
