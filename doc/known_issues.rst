@@ -246,7 +246,7 @@ points are given in ``doc/signoff.rst``.
        8 GiB limit, because the cost lies in each cell instance and net.
        ``make gate`` therefore compiles a copy in which every combinational
        cell is the shortest expression that matches its vendor model on
-       every input of 0, 1 and X (6.5 GB for the 1,456,982 cells), and the
+       every input of 0, 1 and X (6.5 GB for the 1,456,993 cells), and the
        same target checks each expression against the vendor model. The
        engine's cells are simulated out of reset and idle, not while the
        engine learns. ``make gate-engine-rtl`` covers the other cells with

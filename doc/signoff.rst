@@ -139,7 +139,7 @@ Timing between units
 A path that is combinational on both sides of a unit boundary is timed
 by neither unit's own run, so ``make sta-top`` times the paths between
 units on one netlist of the whole top. It uses the netlist of ``make
-gate-synth`` (1,456,982 cells at one antenna, 8 LUTs, 24 coefficients and
+gate-synth`` (1,456,993 cells at one antenna, 8 LUTs, 24 coefficients and
 4 lanes, hierarchy kept, generic gates mapped one to one onto ASAP7
 cells), and it runs ``make gate-synth`` first when the netlist is missing
 or older than the RTL or its synthesis script. ``syn/sta_top.tcl`` times
@@ -626,9 +626,9 @@ listed below.
    * - target
      - result
    * - ``make gate-synth``
-     - finished in 481 s at 3.5 GB peak
+     - finished in 410 s at 3.5 GB peak
    * - netlist
-     - 1,456,982 cells in Yosys's count of every module instance, 61 of
+     - 1,456,993 cells in Yosys's count of every module instance, 61 of
        them macros, no unknown cell, internal cell or behavioural block
    * - ``make gate``, RTL
      - passes, 4,026 cycles with 3,000 DAC beats in 6 s
@@ -641,8 +641,8 @@ listed below.
        INV, NOR2, OR2, TIEHI, TIELO, XNOR2 and XOR2) equal their vendor
        models on all 81 input combinations
    * - ``make gate``, netlist
-     - passes. The inlined copy compiled in 109 s at 6.5 GB and ran in
-       713 s at 2.2 GB. Every control output is known from the last
+     - passes. The inlined copy compiled in 111 s at 6.5 GB and ran in
+       562 s at 2.2 GB. Every control output is known from the last
        reset cycle on, and the trace matches the RTL on all 4,010 traced
        cycles, with 47,200 DAC digits known in the netlist where the RTL
        leaves them unknown
@@ -652,7 +652,8 @@ listed below.
        GiB, and its trace matches the RTL on all 4,010 traced cycles, with
        the same 47,200 DAC digits known
 
-``make gate-synth`` and ``make gate`` were run on this release's RTL,
+``make gate-synth`` and ``make gate`` were run on this release's RTL
+(commit 9ba2614),
 ``make gate-engine-rtl`` on the commit before the register file's
 setup-phase strobes and the observation TDD label change.
 

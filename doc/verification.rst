@@ -1275,7 +1275,7 @@ unwritten macro word is seen only when it changes a known value.
    * - second run, macro models starting unknown
      - passes
 
-The netlist of ``make gate-synth`` holds 1,456,982 cells, 61 of them
+The netlist of ``make gate-synth`` holds 1,456,993 cells, 61 of them
 macros, when every module instance is counted. Icarus ran out of its 8 GiB
 limit compiling the netlist of the release before with an instance of the
 vendor model for every cell, because it spends several kilobytes on each
@@ -1318,7 +1318,7 @@ library nor a memory macro.
      - passes, the 9 combinational cell types of the netlist equal their
        vendor models on all 81 input combinations
    * - ``make gate``, inlined copy of the whole netlist
-     - passes, compiled in 109 s at 6.5 GB and ran in 713 s at 2.2 GB,
+     - passes, compiled in 111 s at 6.5 GB and ran in 562 s at 2.2 GB,
        every control output known from the last reset cycle on, trace
        equal to the first RTL run on 4,010 cycles, 47,200 digits known
        that the RTL leaves unknown

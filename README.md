@@ -121,10 +121,16 @@ builds), `make papr` and `make aclr` ran on this version's RTL.
 ## Release state
 
 This version is not a release. It has every feature of the requirements
-and no known data corruption or hang. It passes every stage of `.ci/run`
-and the gate-level test of the whole netlist, and meets the PAPR, EVM,
-ACLR and latency targets on its own RTL. It is held back by the incomplete
-layout of `make pnr` and the CPU time of `.ci/run`. The synthesis,
+and no known data corruption or hang. On its own RTL it passes every stage
+of `.ci/run` and the gate-level test of the whole netlist, its paths
+between units meet 2,712 ps in `make sta-top` (apart from 13 wires that
+only carry a port's budget into the register file), and it meets the PAPR, EVM,
+ACLR and latency targets. It is held back by the layout of `make pnr`,
+where the register file and the capture buffer have no detailed route
+and the target has not been run as a whole, and by `.ci/run`, which has
+not been run on two cores and has stayed within 3 hours of CPU time in
+one run only. The last whole `make synth` ran on an earlier commit, and
+the units changed since were synthesized again alone. The synthesis,
 layout, gate-level and CI methods and results are given in
 [`doc/signoff.rst`](doc/signoff.rst), and every open point is listed with
 its reason in [`doc/known_issues.rst`](doc/known_issues.rst).
