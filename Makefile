@@ -115,8 +115,14 @@ PNR_CORES  ?= 1
 PNR_SRC    ?= $(PNR_DIR)/src
 PNR_LAYOUTS ?= hdfe_tx_ingress hdfe_commit_engine hdfe_obs_sched hdfe_adapt_ctrl \
   hdfe_adapt_ctrl_mem hdfe_adapt_regs hdfe_adapt_mat hdfe_axi_window hdfe_apb_regs.small \
-  hdfe_lut_builder hdfe_polar_clip hdfe_hb_interp hdfe_dpd_lut_lane hdfe_dpd_mag \
-  hdfe_obs_capbuf hdfe_solver_cmac hdfe_out_trim hdfe_align_corr hdfe_ne_lane hdfe_cfr_gen
+  hdfe_lut_builder hdfe_polar_clip hdfe_hb_interp \
+  hdfe_out_trim hdfe_out_step hdfe_out_ramp hdfe_out_egress hdfe_out_power hdfe_out_ovp hdfe_out_meter \
+  hdfe_cfr_gen hdfe_cfr_detect hdfe_cfr_rsqrt hdfe_cfr_excess hdfe_cfr_pulse_mem hdfe_cfr_delay \
+  hdfe_solver_prep hdfe_solver_factor hdfe_solver_subst hdfe_solver_cmac \
+  hdfe_dpd_basis.small hdfe_dpd_mag hdfe_dpd_lut_lane hdfe_dpd_lut_port hdfe_dpd_lut_tree \
+  hdfe_ne_lane hdfe_ne_front hdfe_ne_fp32 hdfe_ne_mat_word \
+  hdfe_align_corr hdfe_align_farrow hdfe_align_peak hdfe_align_slope hdfe_align_solve hdfe_align_square hdfe_align_window \
+  hdfe_obs_capbuf
 
 # units whose netlists make gate-units checks
 GATE_UNIT_LAYOUTS ?= hdfe_tx_ingress hdfe_commit_engine hdfe_obs_sched hdfe_adapt_ctrl \
@@ -125,20 +131,23 @@ GATE_UNIT_LAYOUTS ?= hdfe_tx_ingress hdfe_commit_engine hdfe_obs_sched hdfe_adap
 pnr_unit = $(word 1,$(subst ., ,$1))
 pnr_size = $(or $(word 2,$(subst ., ,$1)),large)
 
-# A finished layout records the digest of the sources it was laid out
-# from, and make pnr runs again only the layouts whose digest differs from
-# that of the sources copied now, so a whole run can span several starts.
-# The report fails on a layout of other sources.
-PNR_DIGEST = set -o pipefail; cd $(PNR_SRC) && LC_ALL=C sha1sum rtl/hdfe.f rtl/*.v rtl/include/* syn/config.mk syn/hdfe.sdc syn/pnr_sta.tcl syn/*_macros.tcl | sha1sum | cut -c1-12
+# A finished layout records the digest of its own sources (the RTL of its
+# unit and of the modules named there, the includes, the lines of
+# syn/config.mk that are not another unit's settings, syn/hdfe.sdc and the
+# layout scripts), and make pnr runs again only the layouts whose digest
+# differs from that of the sources copied now, so a whole run can span
+# several starts. The report fails on a layout of other sources.
+PNR_DIGEST = python3 syn/pnr_report.py --digest $(PNR_SRC)
 
 pnr: pnr-src
-	digest=$$($(PNR_DIGEST)) && [ -n "$$digest" ] || exit 1; todo=; \
+	todo=; \
 	for layout in $(PNR_LAYOUTS); do \
+	  digest=$$($(PNR_DIGEST) $$layout) && [ -n "$$digest" ] || exit 1; \
 	  [ "$$(cat $(PNR_WORK)/sources/$$layout 2>/dev/null)" = "$$digest" ] || todo="$$todo pnr-$$layout"; \
 	done; \
-	echo "sources $$digest, layouts to run:$${todo:- none}"; \
+	echo "layouts to run:$${todo:- none}"; \
 	[ -z "$$todo" ] || $(MAKE) -k -j $(PNR_JOBS) $$todo || true
-	set -o pipefail; python3 syn/pnr_report.py --sources $$($(PNR_DIGEST)) $(PNR_WORK) $(PNR_LAYOUTS) | tee $(PNR_DIR)/summary.txt
+	set -o pipefail; python3 syn/pnr_report.py --sources $(PNR_SRC) $(PNR_WORK) $(PNR_LAYOUTS) | tee $(PNR_DIR)/summary.txt
 
 # A layout started on its own takes its sources from PNR_SRC, so a later
 # copy does not change the sources of a layout that is still running.
@@ -150,7 +159,7 @@ pnr-src:
 pnr-%:
 	mkdir -p $(PNR_DIR)/log $(PNR_WORK)/sources
 	rm -rf $(PNR_WORK)/*/asap7/$(call pnr_unit,$*)/$(call pnr_size,$*) $(PNR_WORK)/sources/$*
-	digest=$$($(PNR_DIGEST)) && \
+	digest=$$($(PNR_DIGEST) $*) && \
 	timeout $(PNR_LIMIT) $(MAKE) -j 1 -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath $(PNR_SRC)/syn/config.mk) \
 	  HDFE_UNIT=$(call pnr_unit,$*) HDFE_SIZE=$(call pnr_size,$*) FLOW_VARIANT=$(call pnr_size,$*) \
 	  NUM_CORES=$(PNR_CORES) WORK_HOME=$(PNR_WORK) > $(PNR_DIR)/log/$*.log 2>&1 && \

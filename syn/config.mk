@@ -15,8 +15,9 @@ HDFE_SIZES := $(HDFE_SIZES_$(HDFE_SIZE))
 HDFE_UNIT_SIZES := $(foreach size,$(HDFE_SIZES),$(if $(shell grep -lE \
   'parameter +(integer +)?$(word 1,$(subst =, ,$(size)))\b' $(HDFE_ROOT)/rtl/$(HDFE_UNIT).v),$(subst =, ,$(size))))
 
-# parameters set by the instance in hdfe_top
+# parameters set by the instance in hdfe_top or in the parent unit
 HDFE_PARAMS_hdfe_axi_window := ID_W 4 MAT_TARGET 1
+HDFE_PARAMS_hdfe_cfr_rsqrt  := SIDE_W 57
 
 # the correlator is laid out with 2 of its 16 lanes, and the capture buffer
 # with 2 of the 8 macros of each signal

@@ -2,11 +2,13 @@
 """Summary of the layout runs.
 
 Fails when a layout's report or one of its lines is missing, when a
-layout was made from sources other than those given, or when a layout has an unrouted net, a router DRC violation, a max-slew or
-max-capacitance violation or negative setup or hold slack at either
-corner.
+layout was made from other sources than its own in the given source copy,
+or when a layout has an unrouted net, a router DRC violation, a max-slew
+or max-capacitance violation or negative setup or hold slack at either
+corner. With --digest it prints the digest of one layout's sources.
 """
 import argparse
+import hashlib
 import re
 import sys
 from pathlib import Path
@@ -24,14 +26,60 @@ SUMMARY_KEYS = (
 LIMIT_KEYS = tuple(f"max_{check}_violations_{corner}" for check in ("slew", "capacitance") for corner in CORNERS)
 
 
+# every layout depends on these besides its own RTL and settings
+COMMON_SOURCES = ("rtl/hdfe.f", "rtl/include/*", "syn/hdfe.sdc", "syn/pnr_sta.tcl")
+MODULE_NAME = re.compile(r"\bhdfe_\w+\b")
+UNIT_SETTING = re.compile(r"^HDFE_[A-Z_]+?_(hdfe_\w+?)(?:_(?:large|small|gate))?\s*[:?]?=")
+
+
 class ReportError(RuntimeError):
     pass
 
 
-def read(path):
-    if not path.is_file():
-        raise ReportError(f"missing report {path}")
-    return path.read_text()
+def layout_settings(root, unit):
+    """Lines of syn/config.mk that a layout of the unit depends on.
+
+    Comments and the settings of other units are left out, so a setting
+    made for one unit does not lay out every other unit again.
+    """
+    lines = []
+    for line in (root / "syn" / "config.mk").read_text().splitlines():
+        setting = UNIT_SETTING.match(line)
+        if line.startswith("#") or (setting and setting.group(1) != unit):
+            continue
+        lines.append(line)
+    return "\n".join(lines)
+
+
+def source_digest(root, layout):
+    """Digest of the files a layout is made from.
+
+    The RTL files are those of the unit and of every module named in them,
+    found by name, so a file is counted when it is only mentioned. A
+    macro placement script counts where the unit's settings name it.
+    """
+    unit = layout.partition(".")[0]
+    settings = layout_settings(root, unit)
+    files = set()
+    for pattern in COMMON_SOURCES:
+        files.update(root.glob(pattern))
+    files.update(path for path in root.glob("syn/*_macros.tcl") if path.name in settings)
+    todo = [unit]
+    seen = set()
+    while todo:
+        module = todo.pop()
+        path = root / "rtl" / f"{module}.v"
+        if module in seen or not path.is_file():
+            continue
+        seen.add(module)
+        files.add(path)
+        todo.extend(MODULE_NAME.findall(path.read_text()))
+    if unit not in seen:
+        raise ReportError(f"no RTL file for {unit} in {root}")
+    digest = hashlib.sha1(settings.encode() + b"\0")
+    for path in sorted(files):
+        digest.update(str(path.relative_to(root)).encode() + b"\0" + path.read_bytes() + b"\0")
+    return digest.hexdigest()[:12]
 
 
 def summary(text, path):
@@ -89,8 +137,9 @@ def layout_report(work, layout, sources):
     problems = []
     if sources is not None:
         digest = read(work / "sources" / layout).strip()
-        if digest != sources:
-            problems.append(f"laid out from sources {digest}, not {sources}")
+        expected = source_digest(sources, layout)
+        if digest != expected:
+            problems.append(f"laid out from sources {digest}, not {expected}")
     if values["clock_period"] != CLOCK_PERIOD:
         problems.append(f"clock period {values['clock_period']:g} ps")
     if values["unrouted_nets"] > 0:
@@ -121,10 +170,20 @@ def layout_report(work, layout, sources):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("work", type=Path, help="flow work directory")
+    parser.add_argument("work", type=Path, help="flow work directory, or the source copy with --digest")
     parser.add_argument("layouts", nargs="+", help="unit or unit.size")
-    parser.add_argument("--sources", help="digest of the sources every layout must come from")
+    parser.add_argument("--sources", type=Path, help="source copy that every layout must come from")
+    parser.add_argument("--digest", action="store_true", help="print the digest of each layout's sources")
     args = parser.parse_args()
+
+    if args.digest:
+        try:
+            for layout in args.layouts:
+                print(source_digest(args.work, layout))
+        except ReportError as error:
+            print(error, file=sys.stderr)
+            return 1
+        return 0
 
     header = ["layout", "cells", "macros", "area um2", "util %"]
     header += [f"{check} {corner}" for corner in CORNERS for check in ("setup", "hold")]

@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 """Summary of the synthesis and timing reports of the unit runs.
 
-Fails when a unit's report or one of its sections is missing, or when a
-memory of more than 4,096 bits was built from anything but a constant table.
+Fails when a unit's report or one of its sections is missing, when a unit
+was timed at another period than the clock's 2,712 ps or has negative setup
+slack, or when a memory of more than 4,096 bits was built from anything but
+a constant table.
 """
 import argparse
 import collections
@@ -12,6 +14,7 @@ import sys
 from pathlib import Path
 
 FLOP_MAX_BITS = 4096
+CLOCK_PERIOD = 2712.0
 CONSTANT_TABLES = ("hdfe_clip_rsqrt",)
 
 
@@ -148,6 +151,13 @@ def main():
 
     failed = False
     for design, unit in results.items():
+        if unit["period"] != CLOCK_PERIOD:
+            print(f"{design}: timed at {unit['period']:.1f} ps, not {CLOCK_PERIOD:.0f} ps")
+            failed = True
+        if unit["worst"] < 0 or unit["failing"]:
+            print(f"{design}: negative setup slack, worst {unit['worst']:.1f} ps, "
+                  f"{unit['failing']} failing endpoints")
+            failed = True
         for entry in unit["bad_memories"]:
             print(f"{design}: memory over {FLOP_MAX_BITS} bits built from flops: {entry}")
             failed = True
