@@ -347,9 +347,9 @@ engine flip back to the bank that was live before, and it carries the
 antenna's current epoch and live bank. ``ADAPT_ROLLBK`` counts it and the
 rollback event (``IRQ_STATUS`` bit 29) is raised. A rollback that is
 refused, for example because a software commit landed on the same sample, is
-requested again in the next cycle with the current epoch. Until the rollback
-lands no capture of the antenna is processed, so the builder never writes
-the bank it restores.
+requested again in the second cycle after the refusal, with the current epoch.
+Until the rollback lands no capture of the antenna is processed, so the
+builder never writes the bank it restores.
 
 Halt
 ~~~~
