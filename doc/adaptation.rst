@@ -338,18 +338,21 @@ e is compared with the error power e0 of the capture that produced the
 flip. The new LUTs are kept if e is at most e0 times ``ADAPT_MARGIN`` and
 at most ``ADAPT_CEIL``. The run then continues with the accumulation as a
 new iteration, and the count of consecutive rollbacks returns to zero.
-``ADAPT_ERR`` holds e in both outcomes. Error powers are compared as FP32
-bit patterns, which order correctly for non-negative values, so a NaN
-error power counts as a rise.
+An evaluation that keeps the update returns the antenna to state 0 in the
+clock edge in which the phase turns to accumulate. ``ADAPT_ERR`` holds e in
+both outcomes. Error powers are compared as FP32 bit patterns, which order
+correctly for non-negative values, so a NaN error power counts as a rise.
 
 Otherwise the run ends and a rollback is requested. The rollback is an
 engine flip back to the bank that was live before, and it carries the
 antenna's current epoch and live bank. ``ADAPT_ROLLBK`` counts it and the
-rollback event (``IRQ_STATUS`` bit 29) is raised. A rollback that is
-refused, for example because a software commit landed on the same sample, is
-requested again in the second cycle after the refusal, with the current epoch.
-Until the rollback lands no capture of the antenna is processed, so the
-builder never writes the bank it restores.
+rollback event (``IRQ_STATUS`` bit 29) is raised. The count of consecutive
+rollbacks steps when the evaluation decides the rollback, in the edge that
+sets state 3. A rollback that is refused, for example because a software
+commit landed on the same sample, is requested again in the second cycle
+after the refusal, with the current epoch. Until the rollback lands no
+capture of the antenna is processed, so the builder never writes the bank
+it restores.
 
 Halt
 ~~~~
