@@ -25,14 +25,14 @@ x(p + 1). For I and Q separately:
    y(2p + 1)  = clamp(acc >> 15, -32768, 32767)
 
 where ``>>`` is an arithmetic shift (floor), so the rounding is half up. The
-coefficients c\ :sub:`0` to c\ :sub:`5` are the signed integers
-``HDFE_HB_COEF_0`` to ``HDFE_HB_COEF_5`` with 15 fraction bits in
-``rtl/include/hdfe_hb_coefs.vh``, c\ :sub:`0` being the tap next to the
-centre. Their sum is exactly 16384, so the DC gain of both phases is exactly
-one. Each pair sum is 17 bits and each product 32 bits. The accumulator is
-32 bits and cannot overflow, because the sum of the coefficient magnitudes
-times 65536, plus 16384, stays below 2\ :sup:`31`. The saturation acts only
-on overshoot near full scale.
+coefficients c\ :sub:`0` to c\ :sub:`5` are 20324, -5482, 2119, -747, 201
+and -31, signed integers with 15 fraction bits (``HDFE_HB_COEF_0`` to
+``HDFE_HB_COEF_5`` in ``rtl/include/hdfe_hb_coefs.vh``), c\ :sub:`0` being
+the tap next to the centre. Their sum is exactly 16384, so the DC gain of
+both phases is exactly one. Each pair sum is 17 bits and each product
+32 bits. The accumulator is 32 bits and cannot overflow, because the sum of
+the coefficient magnitudes times 65536, plus 16384, stays below
+2\ :sup:`31`. The saturation acts only on overshoot near full scale.
 
 The sideband of pair p is the sideband of x(p).
 
@@ -62,7 +62,8 @@ back inside it and passes every other sample unchanged. Both samples of a
 pair use the same ceiling c, which is ``CLIP_CEIL`` bits 15:0, unsigned with
 15 fraction bits. The working ceiling is loaded when the pair carrying the
 token reaches the clip input register, and that pair is the first clipped
-with the new value.
+with the new value. The hardware reset and the path reset set the working
+ceiling to 0x7FFF, and the forced token reloads it.
 
 Decision
 ~~~~~~~~
@@ -72,7 +73,8 @@ formed exactly (unsigned, at most 2\ :sup:`31`) and compared with
 c\ :sup:`2`. A sample with m <= c\ :sup:`2` leaves unchanged. A sample with
 m > c\ :sup:`2` is scaled and adds one to ``clip_count`` (``CLIP_COUNT``).
 The counter saturates at 2\ :sup:`32` - 1 and is cleared only by the
-hardware reset.
+hardware reset. Whether a pair that a path reset clears from the pipeline is
+counted is not specified.
 
 Scale
 ~~~~~
@@ -292,7 +294,9 @@ and saturated to 16 bits for I and Q separately:
 
 An output sample whose I or Q was clamped adds one to ``sat_count``
 (``DPD_SAT``). The counter saturates at 2\ :sup:`32` - 1 and is cleared only
-by the hardware reset. Samples that leave in bypass are never counted.
+by the hardware reset. Whether a pair that a path reset clears from the
+pipeline is counted is not specified. Samples that leave in bypass are never
+counted.
 
 Bypass
 ~~~~~~
