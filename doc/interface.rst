@@ -934,7 +934,8 @@ answer a write with ``pslverr``, and fields not listed read zero.
      - RO
      - 0
      - 0 processing, 1 the memory holds a finished matrix, 2 the last
-       run's alignment failed, 5:4 antenna of the current or last run,
+       run's alignment failed (cleared when a run starts), 5:4 antenna of
+       the current or last run,
        11:8 phase, 15:12 reason of the last solver refusal (0 until the
        first refusal, kept through accepted solves)
    * - 0x0844
@@ -987,7 +988,8 @@ answer a write with ``pslverr``, and fields not listed read zero.
      - ``ENG_VALID``
      - RO
      - 0
-     - valid samples of the last accumulation
+     - terms of one pass of the last accumulation (N of the energy entry,
+       16,249), the value compared with ``ADAPT_MIN_N``
    * - 0x086C
      - ``ENG_ABORTS``
      - RO
@@ -1568,7 +1570,9 @@ Each channel passes at most one beat a cycle, and beats of the two
 channels to different memories pass in the same cycle. The capture
 buffer, the pulse banks of one antenna, the LUT banks of one antenna, and
 the matrix and coefficient memory are one memory each, and each memory
-takes beats at its own pace.
+takes beats at its own pace. A write beat reaches its memory in the cycle
+after its W handshake, and the memory takes it in that cycle when it is
+free and no read beat goes first.
 
 .. list-table:: Pace of each memory
    :header-rows: 1
@@ -1815,8 +1819,9 @@ No software commit or engine flip lands while the forced token is in
 flight, from the cycle after the forced sample is accepted up to and
 including the cycle in which it leaves the output stage. A landing in that
 window would change the active group or bank before the forced token has
-reloaded the later stages. A tag that comes due in the window is rejected
-and sets the reject bit, as a tag in the past does. A symbol or sample
+reloaded the later stages. A tag that the time count reaches in the window
+is rejected in that cycle, whether or not a sample is accepted in it, and
+sets the reject bit, as a tag in the past does. A symbol or sample
 commit stays pending and lands on the first eligible sample accepted after
 the window. An engine flip that meets an accepted sample in the window is
 refused and sets the flip-refused bit. A commit or engine flip can still
@@ -2021,7 +2026,8 @@ Where requests meet
        per-antenna adaptation status registers take nothing from it, and no
        rollback is requested. The reset clears the iteration state, the
        halt and the consecutive counts of ``ADAPT_STAT`` and keeps the
-       counters
+       counters. A flip request that the builder makes in that cycle does
+       not reach the commit engine, and the bank claim ends
    * - ``ADAPT_MARGIN``, ``ADAPT_CEIL`` or ``ADAPT_LIMITS`` bits 7:0
        written during a run or in the cycle it starts
      - the run keeps the values it took when it started, and the write
