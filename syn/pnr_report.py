@@ -82,6 +82,12 @@ def source_digest(root, layout):
     return digest.hexdigest()[:12]
 
 
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text()
+
+
 def summary(text, path):
     values = {}
     for line in text.splitlines():
