@@ -92,7 +92,7 @@ module hdfe_cfr_detect #(
       enable_reg <= DEF_CTRL[`HDFE_CFR_EN_BIT];
       bank_reg   <= DEF_CTRL[`HDFE_CFR_BANK_BIT];
       half_reg   <= DEF_CTRL[`HDFE_CFR_HALF_LSB+:HW];
-    end else if (adv && load) begin
+    end else if (rst_n && adv && load) begin
       thresh_reg <= thresh_word[SW-1:0];
       enable_reg <= ctrl_word[`HDFE_CFR_EN_BIT];
       bank_reg   <= ctrl_word[`HDFE_CFR_BANK_BIT];

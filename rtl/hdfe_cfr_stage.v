@@ -161,7 +161,9 @@ module hdfe_cfr_stage #(
     end
   end
 
-  assign miss = adv & peak & (&gen_busy);
+  // adv can still be high in the first cycle of a path reset, and the
+  // peak it would allocate is dropped, not missed
+  assign miss = rst_n & adv & peak & (&gen_busy);
 
   always @(posedge clk) begin
     if (!hw_rst_n) begin

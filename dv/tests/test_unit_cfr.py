@@ -113,6 +113,11 @@ class Reference:
                 epoch["samples"].append((sb, data))
                 epoch["settings"].append(working)
             elif event[0] == "Z":
+                if event[2]:
+                    # taken in the first cycle of the reset, so neither processed nor loaded
+                    epoch["samples"].pop()
+                    epoch["settings"].pop()
+                    working = epoch["settings"][-1] if epoch["settings"] else epoch["start"]
                 self.epochs.append(epoch)
                 epoch = {"samples": [], "settings": [], "start": working}
         self.epochs.append(epoch)
@@ -295,8 +300,8 @@ class Stimulus:
     def quiet(self):
         self.events.append(("Q",))
 
-    def reset(self, cycles):
-        self.events.append(("Z", cycles))
+    def reset(self, cycles, on_take=False):
+        self.events.append(("Z", cycles, int(on_take)))
 
     def write(self, path):
         with open(path, "w") as out:
@@ -306,7 +311,7 @@ class Stimulus:
                     "C": lambda e: (2, e[1], e[2], 0, 0),
                     "B": lambda e: (3, e[1], e[2], e[3], e[4]),
                     "Q": lambda e: (4, 0, 0, 0, 0),
-                    "Z": lambda e: (5, e[1], 0, 0, 0),
+                    "Z": lambda e: (5, e[1], e[2], 0, 0),
                 }[event[0]](event)
                 out.write("%d %x %x %x %x\n" % fields)
 
@@ -432,6 +437,7 @@ def parse_log(path):
     accepts = []
     rechecks = []
     responses = []
+    dropped = []
     misses = None
     for line in path.read_text().split("\n"):
         fields = line.split()
@@ -447,10 +453,12 @@ def parse_log(path):
             rechecks.append(tuple(int(f) for f in fields[1:5]))
         elif fields[0] == "R":
             responses.append((int(fields[1]), int(fields[2], 16)))
+        elif fields[0] == "D":
+            dropped.append((int(fields[1]), int(fields[2])))
         elif fields[0] == "M":
             misses = int(fields[1])
     accepts = [a + r for a, r in zip(accepts, rechecks)]
-    return inputs, outputs, accepts, responses, misses
+    return inputs, outputs, accepts, responses, dropped, misses
 
 
 def run_case(binaries, stage, name, seed_value):
@@ -466,12 +474,15 @@ def run_case(binaries, stage, name, seed_value):
     code, log = ub.run(binaries[stage], run, arguments, seed_value, log="sim.txt")
     ub.expect_pass(code, log, PASS_LINE)
 
-    inputs, outputs, accepts, responses, misses = parse_log(run / "log.txt")
+    inputs, outputs, accepts, responses, dropped, misses = parse_log(run / "log.txt")
     assert len(accepts) == len(responses)
     bus_events = [e for e in stim.events if e[0] == "B"]
     assert len(accepts) == len(bus_events)
 
     reference = Reference(stim.events)
+    resets = [e for e in stim.events if e[0] == "Z"]
+    assert dropped == [(number, len(reference.epochs[number]["samples"]))
+                       for number, event in enumerate(resets) if event[2]], "reset not placed on its advance"
     data = []
     for accept, event in zip(accepts, bus_events):
         assert accept[2] == event[1] and accept[3] == event[2] and accept[4] == event[3]
@@ -600,3 +611,75 @@ def test_excess_limits(binaries, name):
         assert peaks[(i, q)].excess == ((i * 32767 + 16384) >> 15, (q * 32767 + 16384) >> 15)
     for i, q in EDGE_PEAKS:
         assert peaks[(i, q)].excess == (0, 0)
+
+
+# path reset with its first cycle on an advance, which drops the sample it takes
+RESET_PEAK = 201
+RESET_TOKEN = 299
+OFFSETS = [-1, 0, 1]
+
+
+def scenario_reset_peak(seed_value, last):
+    """Peaks of 30000 on every n with n mod 6 = 3 keep all eight generators busy."""
+    stim = Stimulus(seed_value)
+    stim.write_bank(1, pulse_real(4.0))
+    stim.quiet()
+    stim.commit(0x1000, 1, 1, 128)
+    for n in range(last + 1):
+        stim.sample(0, 30000 if n % 6 == 3 else 100, 0)
+    stim.reset(4, on_take=True)
+    for _ in range(400):
+        stim.sample(0, 100, 0)
+    return stim
+
+
+def scenario_reset_token(seed_value, last):
+    """Pulses of bank 1, then a token that moves the stage to bank 0."""
+    stim = Stimulus(seed_value)
+    rms = 7000
+    stim.write_bank(1, pulse_real(5.0))
+    stim.quiet()
+    stim.commit(0x4000, 1, 1, 40)
+    stim.noise(250, rms)
+    stim.write_bank(0, pulse_complex(9.0, 0.3))
+    stim.quiet()
+    stim.noise(RESET_TOKEN - 250, rms)
+    stim.commit(0x4000, 1, 0, 40)
+    if last >= RESET_TOKEN:
+        stim.token_sample(rms)
+    stim.noise(last - RESET_TOKEN, rms)
+    stim.reset(4, on_take=True)
+    stim.bus(0, 64 + 5)
+    stim.bus(0, 5)
+    stim.quiet()
+    stim.noise(500, rms)
+    return stim
+
+
+for offset in OFFSETS:
+    SCENARIOS[f"reset_peak{offset}"] = (
+        lambda seed_value, last=RESET_PEAK + 25 + offset: scenario_reset_peak(seed_value, last), {})
+    SCENARIOS[f"reset_token{offset}"] = (
+        lambda seed_value, last=RESET_TOKEN + offset: scenario_reset_token(seed_value, last), {})
+
+
+@pytest.mark.parametrize("stage", [0, 1])
+@pytest.mark.parametrize("offset", OFFSETS)
+def test_reset_on_allocation(binaries, stage, offset):
+    """Missed peak p with the first reset cycle on the advance of sample p + 24, p + 25 or p + 26."""
+    reference, _ = run_case(binaries, stage, f"reset_peak{offset}", 23)
+    peaks = [p.index for p in reference.peaks(reference.epochs[0])]
+    assert (RESET_PEAK in peaks) == (offset > 0)
+    assert len(reference.allocated[0]) == GENS
+    assert RESET_PEAK not in [p.index for p in reference.allocated[0]]
+    assert reference.misses == len(peaks) - GENS
+
+
+@pytest.mark.parametrize("stage", [0, 1])
+@pytest.mark.parametrize("offset", OFFSETS)
+def test_reset_on_token(binaries, stage, offset):
+    """Token that moves the stage to bank 0, with the first reset cycle on its advance or one either side."""
+    reference, _ = run_case(binaries, stage, f"reset_token{offset}", 31)
+    old_bank = {-1: ["active", "working"], 0: ["working"], 1: []}
+    new_bank = {-1: [], 0: ["active"], 1: ["active", "working"]}
+    assert reference.refusal_reasons[-2:] == [old_bank[offset], new_bank[offset]]

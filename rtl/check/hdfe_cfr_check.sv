@@ -9,6 +9,7 @@ module hdfe_cfr_check (
     input logic [      `HDFE_SB_W-1:0] m_sb,
     input logic                        miss,
     input logic [`HDFE_APB_DATA_W-1:0] miss_count,
+    input logic                        work_bank,
     input logic                        s_pulse_req_valid,
     input logic                        s_pulse_req_ready,
     input logic                        s_pulse_rsp_valid
@@ -37,6 +38,15 @@ module hdfe_cfr_check (
   miss_count_saturates :
   assert property (@(posedge clk) disable iff (!hw_rst_n) miss && (&miss_count) |=> &miss_count)
   else $error("miss count wrapped");
+
+  // kept state through a path reset
+  miss_count_held_in_reset :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) !rst_n |=> $stable(miss_count))
+  else $error("miss count changed in a path reset");
+
+  work_bank_held_in_reset :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) !rst_n |=> $stable(work_bank))
+  else $error("working pulse bank loaded in a path reset");
 
   // one response per request, two cycles later
   response_follows :
@@ -150,6 +160,7 @@ bind hdfe_cfr_stage hdfe_cfr_check u_cfr_check (
     .m_sb             (m_sb),
     .miss             (miss),
     .miss_count       (miss_count),
+    .work_bank        (work_bank),
     .s_pulse_req_valid(s_pulse_req_valid),
     .s_pulse_req_ready(s_pulse_req_ready),
     .s_pulse_rsp_valid(s_pulse_rsp_valid)

@@ -142,6 +142,9 @@ module tb_cfr_stage;
   bit                        end_of_file = 1'b0;
   int                        reset_wait = 0;
   int                        reset_cycles = 0;
+  bit                        reset_on_take = 1'b0;
+  bit                        reset_take = 1'b0;
+  bit                        take_in_reset = 1'b0;
   int                        idle_cycles = 0;
   int                        stuck_cycles = 0;
   int                        cycles = 0;
@@ -215,11 +218,20 @@ module tb_cfr_stage;
         KIND_QUIET: begin
         end
         KIND_RESET: begin
-          reset_wait = int'(field_a);
+          reset_wait    = int'(field_a);
+          reset_on_take = field_b[0];
         end
         default: fail($sformatf("bad stimulus kind %0d", kind));
       endcase
     end
+  endtask
+
+  task automatic start_reset();
+    rst_n         = 1'b0;
+    reset_cycles  = reset_wait;
+    reset_wait    = 0;
+    reset_take    = reset_on_take;
+    reset_on_take = 1'b0;
   endtask
 
   initial begin
@@ -250,7 +262,9 @@ module tb_cfr_stage;
       @(negedge clk);
 
       // the edge that just passed
-      if (will_take) begin
+      if (will_take && take_in_reset) begin
+        $fdisplay(fd_out, "D %0d %0d %02h %08h", epoch, taken, take_sb, take_data);
+      end else if (will_take) begin
         if (taken < MAX_SAMPLES) begin
           in_data[taken] = take_data;
           in_sb[taken]   = take_sb;
@@ -324,7 +338,9 @@ module tb_cfr_stage;
         $finish;
       end
 
-      // path reset once the ingress has drained
+      // path reset once the ingress has drained, or with its first cycle on
+      // the advance that takes the last sample before it
+      reset_take = 1'b0;
       if (reset_cycles > 0) begin
         reset_cycles--;
         if (reset_cycles == 0) begin
@@ -336,12 +352,11 @@ module tb_cfr_stage;
           force_next = 1'b1;
           kind       = 0;
         end
-      end else if (reset_wait > 0 && accepted == taken && !ready_q) begin
-        rst_n        = 1'b0;
-        reset_cycles = reset_wait;
-        reset_wait   = 0;
+      end else if (reset_wait > 0 && !reset_on_take && accepted == taken && !ready_q) begin
+        start_reset();
       end else begin
         read_ahead();
+        if (reset_wait > 0 && reset_on_take && ready_q && accepted == taken + 1) start_reset();
       end
 
       // stream input
@@ -380,8 +395,9 @@ module tb_cfr_stage;
       end
 
       // egress room and the advance
-      room          = ($urandom_range(99) >= stall_percent);
+      room          = ($urandom_range(99) >= stall_percent) || reset_take;
       will_take     = ready_q && room;
+      take_in_reset = !rst_n;
       take_data     = stage_data;
       take_sb       = stage_sb;
       stalls_before = stalls;
