@@ -49,8 +49,10 @@ module hdfe_out_meter (
   end
 
   // pairs from before the reset are still in the pipeline for three advances
+  // An advance in the first cycle of a path reset steps nothing, so a window
+  // that would end there is abandoned.
   reg [FILL-1:0] fill_reg;
-  wire count = adv & fill_reg[FILL-1];
+  wire count = rst_n & adv & fill_reg[FILL-1];
 
   always @(posedge clk) begin
     if (!rst_n) fill_reg <= {FILL{1'b0}};

@@ -555,7 +555,7 @@ def base_tokens(exponent, thresh):
     return {40: ((0, 0, 0x4000, 0, 64), True), 100: ((exponent, thresh, 0x4000, 0, 64), False)}
 
 
-def run_ovp_case(binaries, name, rows, clear_at, meter_len, thresholds, seed, stall, ack):
+def run_ovp_case(binaries, name, rows, clear_at, meter_len, thresholds, seed, stall, ack, reset_at=None):
     directory = case_dir(name)
     lines = [f"{oc:08x}{ot:08x}{t:08x}{c:08x}{length:08x}{sb:02x}{w:016x}"
              for oc, ot, t, c, length, sb, w in rows]
@@ -565,6 +565,8 @@ def run_ovp_case(binaries, name, rows, clear_at, meter_len, thresholds, seed, st
     args += [f"+ccdf{bin}={value}" for bin, value in enumerate(thresholds)]
     if clear_at is not None:
         args.append(f"+clear={clear_at}")
+    if reset_at is not None:
+        args.append(f"+reset={reset_at}")
     return run(binaries["tb_tx_output"], directory, args, seed, "TB_TX_OUTPUT PASS")
 
 
@@ -692,6 +694,30 @@ def test_power_meter(binaries, seed, stall, length, ack):
     _, _, _, power = prot_model(rows, None)
     pushes = len(rows)
     check_meter(log, power, length, thresholds, pushes)
+
+
+@pytest.mark.parametrize("length", [64, 61])
+@pytest.mark.parametrize("offset", [-1, 0, 1])
+def test_meter_reset_on_window_end(binaries, length, offset):
+    """A path reset whose first cycle is the cycle of a window end, or one either side, with the path at full rate.
+
+    The window ends on the third advance after its last pair, and the reset
+    abandons a window that has not ended before it, so only the reset one
+    cycle later lets the snapshot through.
+    """
+    rng = np.random.default_rng(600 + length)
+    pairs = 800
+    rows = place_tokens(ovp_rows(rng, pairs), base_tokens(0, 0))
+    thresholds = ccdf_levels(rng)
+    _, _, _, power = prot_model(rows, None)
+    last_pair = next(pair for pair, _, _ in meter_windows(power, length, pairs) if pair >= 600)
+    reset_at = last_pair + METER_STAGE + offset
+    log = run_ovp_case(binaries, f"meter_reset_{length}_{offset + 1}", rows, None, length, thresholds,
+                       11, 0, 0, reset_at=reset_at)
+    assert [row for row in log if row[0] == "reset"][0][1:] == [str(reset_at), "1"]
+    check_meter(log, power, length, thresholds, reset_at)
+    snaps = [int(row[1]) for row in log if row[0] == "snap"]
+    assert (snaps[-1] == last_pair + METER_STAGE) == (offset > 0)
 
 
 def test_overpower_window_sums():

@@ -28,7 +28,8 @@ module hdfe_out_check (
     input logic [`HDFE_DAC_W-1:0] push_data,
     input logic                   fire,
     input logic                   fault,
-    input logic                   shut_reg
+    input logic                   shut_reg,
+    input logic                   window_end
 );
 
   localparam int LATENCY = 7;
@@ -229,6 +230,11 @@ module hdfe_out_check (
   assert property (@(posedge clk) disable iff (!rst_n) fire |=> fault && shut_reg)
   else $error("overpower fire did not latch the fault and the shut state");
 
+  // meter state kept through a path reset
+  no_window_end_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !window_end)
+  else $error("meter window ended in a path reset");
+
   // ramp step
   step_ready_at_token :
   assert property (@(posedge clk) disable iff (!rst_n) ramp_token |-> step_ready)
@@ -264,5 +270,6 @@ bind hdfe_tx_output hdfe_out_check u_out_check (
     .push_data     (ramp_data),
     .fire          (ovp_fire),
     .fault         (fault),
-    .shut_reg      (u_ramp.shut_reg)
+    .shut_reg      (u_ramp.shut_reg),
+    .window_end    (u_meter.window_end)
 );

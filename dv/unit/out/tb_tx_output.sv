@@ -33,6 +33,7 @@ module tb_tx_output;
   logic [`HDFE_METER_SNAP_W-1:0] meter_snap;
   logic ev_meter;
   int clear_at;
+  int reset_at;
   int ack_delay;
   int ack_count;
   int pushes;
@@ -123,6 +124,7 @@ module tb_tx_output;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("meterlen=%d", meter_len)) meter_len = 32'h0001_0000;
     if (!$value$plusargs("clear=%d", clear_at)) clear_at = -1;
+    if (!$value$plusargs("reset=%d", reset_at)) reset_at = -1;
     if (!$value$plusargs("ack=%d", ack_delay)) ack_delay = 2;
     for (int bin = 0; bin < BINS; bin++) begin
       int value;
@@ -154,6 +156,12 @@ module tb_tx_output;
       adv = want && room_q;
       m_axis_tready = ($urandom % 100) >= ready;
 
+      // a path reset whose first cycle advances ends the run
+      if (pushes == reset_at && room_q) begin
+        adv   = 1'b1;
+        rst_n = 1'b0;
+      end
+
       // software: clear the fault on one push, take every snapshot after a delay
       fault_clear = adv && !cleared && clear_at >= 0 && pushes == clear_at;
       if (fault_clear) cleared = 1'b1;
@@ -172,11 +180,13 @@ module tb_tx_output;
       if (ev_overpower) $fdisplay(out_file, "fire %0d", pushes);
       if (fault_clear) $fdisplay(out_file, "clear %0d %0d", pushes, fault);
       if (ev_meter) $fdisplay(out_file, "snap %0d", pushes);
+      if (!rst_n) $fdisplay(out_file, "reset %0d %0d", pushes, adv);
       @(negedge clk);
       if (adv) begin
         next++;
         pushes++;
       end
+      if (!rst_n) break;
     end
     adv = 1'b0;
     repeat (8) begin
