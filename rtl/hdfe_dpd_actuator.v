@@ -249,8 +249,11 @@ module hdfe_dpd_actuator #(
   end
 
   // saturated samples, cleared by the hardware reset only
+  // A pair advanced in the first cycle of a path reset never reaches out_reg,
+  // so it is not counted.
   reg  [31:0] sat_count_reg;
   reg  [ 1:0] sat_events_reg;
+  wire        sat_step = rst_n & adv & ~bypass_use;
   wire [32:0] sat_sum = {1'b0, sat_count_reg} + {31'd0, sat_events_reg};
 
   always @(posedge clk) begin
@@ -258,7 +261,7 @@ module hdfe_dpd_actuator #(
       sat_events_reg <= 2'd0;
       sat_count_reg  <= 32'd0;
     end else begin
-      sat_events_reg <= (adv && !bypass_use) ? {1'b0, clipped[0]} + {1'b0, clipped[1]} : 2'd0;
+      sat_events_reg <= sat_step ? {1'b0, clipped[0]} + {1'b0, clipped[1]} : 2'd0;
       sat_count_reg  <= sat_sum[32] ? 32'hffff_ffff : sat_sum[31:0];
     end
   end

@@ -26,6 +26,7 @@ RTL = [
 ]
 
 ENTRIES = 64
+LATENCY = 28
 CENTRE = 4
 UNITY = 0x4000
 SB_SOS, SB_SOT, SB_TOK, SB_FLIP = 1, 2, 4, 8
@@ -90,7 +91,7 @@ def model(samples, pair_settings, pair_bank, tables):
         return lut_index(mags[n], scale) if 0 <= n < count else 0
 
     out = np.zeros((count, 2), dtype=np.int64)
-    saturated = 0
+    saturated = np.zeros(count, dtype=bool)
     for n in range(count):
         settings = pair_settings[n // 2]
         if settings.bypass:
@@ -111,8 +112,7 @@ def model(samples, pair_settings, pair_bank, tables):
             total_im += s_i * l_q + s_q * l_i
         u_i = (total_re + 8192) >> 14
         u_q = (total_im + 8192) >> 14
-        if clamp16(u_i) != u_i or clamp16(u_q) != u_q:
-            saturated += 1
+        saturated[n] = clamp16(u_i) != u_i or clamp16(u_q) != u_q
         out[n] = clamp16(u_i), clamp16(u_q)
     return out, saturated
 
@@ -148,6 +148,7 @@ class Case:
         self.bus = []
         self.mirror = {}
         self.expect_sat = None
+        self.saturated = None
         self.min_stall = 0
         self.samples = None
         self.expected = None
@@ -235,7 +236,8 @@ class Case:
         if expected is not None:
             assert np.array_equal(out, expected), "the model disagrees with the independent result"
         self.expected = out
-        self.expect_sat = saturated
+        self.saturated = saturated
+        self.expect_sat = int(saturated.sum())
 
     def write_files(self, directory):
         directory.mkdir(parents=True, exist_ok=True)
@@ -577,4 +579,26 @@ def test_dpd(simulator, name, seed, stall):
     plusargs = [f"+dir={directory}", f"+pairs={case.num_pairs}", f"+bus={len(case.bus)}",
                 f"+stall={stall}", f"+seed={seed}", f"+sat={case.expect_sat}"]
     code, log = ub.run(binary, directory, plusargs, seed)
+    ub.expect_pass(code, log, PASS_LINE)
+
+
+@pytest.mark.parametrize("offset", [-1, 0, 1])
+def test_dpd_reset_on_saturated_pair(simulator, offset):
+    """A path reset whose first cycle advances a saturated pair into the output register, or one either side.
+
+    That pair never appears on m_data, so DPD_SAT counts the pairs before it only.
+    """
+    num_lut, binary = simulator
+    rng = np.random.default_rng(9000 + num_lut)
+    case = case_multi(num_lut, rng)
+    per_pair = case.saturated.reshape(-1, 2).sum(axis=1)
+    pair = next(p for p in range(100, case.num_pairs) if per_pair[p] and not per_pair[p - 1])
+    reset_at = pair + LATENCY - 1 + offset
+    expected = int(per_pair[:reset_at - LATENCY + 1].sum())
+    assert expected == int(per_pair[:pair].sum()) + (per_pair[pair] if offset > 0 else 0)
+    directory = BUILD / f"lut{num_lut}_reset_sat_{offset + 1}"
+    case.write_files(directory)
+    plusargs = [f"+dir={directory}", f"+pairs={case.num_pairs}", f"+bus={len(case.bus)}", "+stall=0",
+                "+seed=5", f"+sat={expected}", f"+reset={reset_at}"]
+    code, log = ub.run(binary, directory, plusargs, 5)
     ub.expect_pass(code, log, PASS_LINE)

@@ -24,7 +24,8 @@ module hdfe_dpd_check #(
     input logic                   req_bank,
     input logic [            3:0] req_lut,
     input logic                   s_lut_rsp_valid,
-    input logic                   s_lut_rsp_err
+    input logic                   s_lut_rsp_err,
+    input logic [            1:0] sat_events_reg
 );
 
   localparam int ADDR_W = 7;
@@ -143,6 +144,11 @@ module hdfe_dpd_check #(
       (taken_reg && !held_busy) |-> ##7 (s_lut_rsp_valid && !s_lut_rsp_err))
   else $error("bus write was not answered in time");
 
+  // saturation count kept through a path reset
+  no_saturation_from_reset :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) !rst_n |=> sat_events_reg == 2'd0)
+  else $error("saturation counted from a path reset cycle");
+
 endmodule
 
 bind hdfe_dpd_actuator hdfe_dpd_check #(
@@ -169,7 +175,8 @@ bind hdfe_dpd_actuator hdfe_dpd_check #(
     .req_bank       (s_lut_req_addr[8]),
     .req_lut        (s_lut_req_addr[7:4]),
     .s_lut_rsp_valid(s_lut_rsp_valid),
-    .s_lut_rsp_err  (s_lut_rsp_err)
+    .s_lut_rsp_err  (s_lut_rsp_err),
+    .sat_events_reg (sat_events_reg)
 );
 
 // the basis checker binds below its own module and lives here beside the

@@ -120,6 +120,8 @@ module tb_dpd;
   int stall_pct;
   int seed;
   longint exp_sat;
+  int reset_at;
+  int expect_checked;
   int errors;
   int checked;
   int bus_done;
@@ -217,6 +219,8 @@ module tb_dpd;
     if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("sat=%d", exp_sat)) exp_sat = -1;
+    if (!$value$plusargs("reset=%d", reset_at)) reset_at = -1;
+    expect_checked = (reset_at >= 0) ? reset_at - LATENCY + 1 : num_pairs;
     $readmemh({dir, "/pairs.hex"}, pair_line, 0, num_pairs - 1);
     $readmemh({dir, "/groups.hex"}, groups);
     $readmemh({dir, "/expect.hex"}, expect_u, 0, num_pairs - 1);
@@ -261,7 +265,14 @@ module tb_dpd;
         act_bank = pair_line[taken][72];
       end
       adv = ($urandom % 100) >= stall_pct;
+
+      // a path reset whose first cycle advances ends the stream
+      if (taken == reset_at) begin
+        adv   = 1'b1;
+        rst_n = 1'b0;
+      end
       @(negedge clk);
+      if (!rst_n) break;
       if (adv) begin
         taken++;
         out_pair = taken - LATENCY;
@@ -298,10 +309,10 @@ module tb_dpd;
     if (exp_sat >= 0 && longint'(sat_count) != exp_sat) begin
       error($sformatf("sat_count %0d, expected %0d", sat_count, exp_sat));
     end
-    if (errors == 0 && checked == num_pairs) begin
+    if (errors == 0 && checked == expect_checked) begin
       $display("TB_DPD PASS pairs=%0d bus=%0d sat=%0d", checked, bus_done, sat_count);
     end else begin
-      $display("TB_DPD FAIL errors=%0d checked=%0d of %0d", errors, checked, num_pairs);
+      $display("TB_DPD FAIL errors=%0d checked=%0d of %0d", errors, checked, expect_checked);
     end
     $finish;
   end
