@@ -90,6 +90,10 @@ module hdfe_clip_check (
       (clip_count == 32'hffff_ffff) |=> (clip_count == 32'hffff_ffff))
   else $error("clip count wrapped");
 
+  count_held_in_reset :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) !rst_n |=> $stable(clip_count))
+  else $error("clip count changed in a path reset");
+
 endmodule
 
 bind hdfe_polar_clip hdfe_clip_check u_clip_check (

@@ -83,6 +83,14 @@ module hdfe_ingress_check (
   ) + 1)
   else $error("stall not counted");
 
+  stall_count_held_in_reset :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) !rst_n |=> $stable(stall_count))
+  else $error("stall count changed in a path reset");
+
+  gap_count_held_in_reset :
+  assert property (@(posedge clk) disable iff (!hw_rst_n) !rst_n |=> $stable(gap_count))
+  else $error("gap count changed in a path reset");
+
 endmodule
 
 bind hdfe_tx_ingress hdfe_ingress_check u_ingress_check (
