@@ -39,13 +39,17 @@ module hdfe_tx_ingress (
   reg  [`HDFE_APB_DATA_W-1:0] stall_count_reg;
   reg  [`HDFE_APB_DATA_W-1:0] gap_count_reg;
 
+  wire                        tready;
   wire                        push;
   wire                        pop;
   wire [      `HDFE_SB_W-1:0] mark;
   wire [         ENTRY_W-1:0] entry_in;
 
   // marking of the accepted sample
-  assign push = s_axis_tvalid & tready_reg;
+  // tready_reg is still high in the first cycle of a path reset, so the
+  // port's tready is gated with the reset
+  assign tready = tready_reg & rst_n;
+  assign push = s_axis_tvalid & tready;
   assign pop = adv & ready_q_reg;
 
   assign mark[`HDFE_SB_SOS] = s_axis_tuser;
@@ -139,7 +143,7 @@ module hdfe_tx_ingress (
     end
   end
 
-  assign s_axis_tready = tready_reg;
+  assign s_axis_tready = tready;
   assign accept = push;
   assign accept_sos = push & s_axis_tuser;
   assign ready_q = ready_q_reg;

@@ -129,8 +129,8 @@ module hdfe_commit_formal (
   wire time_step = time_count == past_time + 1'b1;
   wire tag_due = {1'b0, time_count} >= {1'b0, rec_tag};
 
-  // the input skid still takes a sample in the first cycle of a path reset
-  always @* if (!path_rst_n && !path_fall) assume (!accept);
+  // no sample is accepted while the path is in reset
+  always @* if (!path_rst_n) assume (!accept);
 
   always @(posedge clk) begin
     past_valid <= rst_n;
