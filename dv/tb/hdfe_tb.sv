@@ -536,6 +536,7 @@ module hdfe_tb
   `include "tests_probe_spec2.svh"
   `include "tests_probe_bus.svh"
   `include "tests_probe_miss.svh"
+  `include "tests_probe_slot.svh"
 
   initial begin
     string script;
@@ -557,6 +558,7 @@ module hdfe_tb
       if (!found) probe2_dispatch(test, found);
       if (!found) bus_dispatch(test, found);
       if (!found) miss_dispatch(test, found);
+      if (!found) slot_dispatch(test, found);
       if (!found) fail($sformatf("no test named %s", test));
     end else begin
       fail("neither +SCRIPT nor +TEST given");
