@@ -535,6 +535,7 @@ module hdfe_tb
   `include "tests_probe_reset.svh"
   `include "tests_probe_spec2.svh"
   `include "tests_probe_bus.svh"
+  `include "tests_probe_kept.svh"
 
   initial begin
     string script;
@@ -555,6 +556,7 @@ module hdfe_tb
       if (!found) reset_probe_dispatch(test, found);
       if (!found) probe2_dispatch(test, found);
       if (!found) bus_dispatch(test, found);
+      if (!found) kept_dispatch(test, found);
       if (!found) fail($sformatf("no test named %s", test));
     end else begin
       fail("neither +SCRIPT nor +TEST given");
