@@ -537,6 +537,7 @@ module hdfe_tb
   `include "tests_probe_bus.svh"
   `include "tests_probe_miss.svh"
   `include "tests_probe_slot.svh"
+  `include "tests_probe_kept.svh"
 
   initial begin
     string script;
@@ -559,6 +560,7 @@ module hdfe_tb
       if (!found) bus_dispatch(test, found);
       if (!found) miss_dispatch(test, found);
       if (!found) slot_dispatch(test, found);
+      if (!found) kept_dispatch(test, found);
       if (!found) fail($sformatf("no test named %s", test));
     end else begin
       fail("neither +SCRIPT nor +TEST given");
