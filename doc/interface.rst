@@ -1972,6 +1972,15 @@ Where requests meet
        advancing every cycle and ``m_axis_dac_tready`` high, the check of a
        DAC beat finishes four cycles after the beat is presented, so the
        last beat checked is the one presented four cycles before the reset
+   * - any other event of the path in the first cycle of a path soft
+       reset: a beat offered on ``s_axis_tx``, the allocation of a CFR
+       peak, a loaded working copy, a saturated pair of the actuator or the
+       end of a meter window
+     - the path takes no step in that cycle. The beat is not accepted, and
+       a pending start of slot waits for the next start of symbol
+       accepted. The peak is dropped without a miss count, the working
+       copies keep their values until the forced token, ``DPD_SAT`` does
+       not count the pair, and the window is abandoned without a snapshot
    * - snapshot and a write of one to ``METER_STATUS`` bit 0 in one cycle
      - the snapshot is taken and the ready bit stays set
    * - window end while the snapshot ready bit is set

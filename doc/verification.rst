@@ -148,6 +148,19 @@ The test tasks are held in nine files, each included by ``hdfe_tb.sv``.
        ``test_probe_spec2.py``: write bursts whose ``wlast`` is out of step
        with ``awlen``, capture starts under ``TDD_CTRL`` 63, 41 and 0, and
        slots longer than 14 symbols
+   * - ``tests_probe_miss.svh``
+     - ``probe_miss_reset`` of ``test_probe_miss_reset.py``: the cycle of
+       every accepted sample, a ``SOFT_RESET`` write placed on a given
+       cycle and both miss counters before and after
+   * - ``tests_probe_slot.svh``
+     - ``probe_slot_reset`` of ``test_probe_slot_reset.py``: a slot strobe
+       and a path reset placed around the first start of symbol offered
+       after it, with the capture registers read afterwards
+   * - ``tests_probe_kept.svh``
+     - ``kept_meter``, ``kept_ovp``, ``kept_counts`` and ``kept_capture`` of
+       ``test_probe_reset_kept.py``: path resets placed on meter window
+       ends, overpower fires, stall, gap, clip and saturation events and
+       capture starts and ends, one verdict line a check
 
 Unit tests
 ----------
@@ -179,9 +192,12 @@ the unit against a calculation written from its document.
        at full rate, pulse bank swaps with bus traffic (refusals by a
        generator, a token and the active bank) with and without stalls, a
        peak cluster with and without stalls that leaves four peaks without
-       a generator, stage 2, and the excess at both ends of its range
+       a generator, stage 2, the excess at both ends of its range
        (peaks of a zero threshold, one at the largest normalized power, and
-       peaks just above a threshold) with and without stalls, with the
+       peaks just above a threshold) with and without stalls, and in both
+       stages a path reset whose first cycle is one cycle before, on or
+       after the allocation of a missed peak or a token that swaps the
+       pulse bank, with the
        stage output, the generator allocation and every bus answer bit for
        bit against the stage's reference arithmetic
    * - interpolator, polar clip, output stage, overpower detector and
@@ -195,12 +211,15 @@ the unit against a calculation written from its document.
        holding until cleared and unmuted (also with the fault cleared right
        after the fire), the running window sum of the detector against the
        direct sum, and every power meter snapshot with odd and short
-       windows, all with and without stalls
+       windows, all with and without stalls, and a path reset whose first
+       cycle is one cycle before, on or after a window end
    * - basis front end and actuator
      - ``dv/tests/test_unit_dpd.py``: identity tables, one LUT, every LUT,
        bank flips, refused bus writes (active bank, owner, busy, partial
        strobe, missing LUT) and the index scale, on both builds, with and
-       without stalls, every output word against the reference arithmetic
+       without stalls, every output word against the reference arithmetic,
+       and ``DPD_SAT`` with a path reset whose first cycle is one cycle
+       before, on or after a saturated pair
    * - observation schedule and capture
      - ``dv/tests/test_unit_obs.py``: random scenarios on three seeds, the
        idle counts of the capture taps, and a single-shot request two
@@ -664,6 +683,27 @@ Top-level tests
        ``STALL_COUNT`` and ``GAP_COUNT`` counted cycle by cycle, zero
        before the first accepted sample and paused for the cycles of a
        path reset
+   * - ``test_probe_miss_reset.py``
+     - in each stage alone, input 100 with 30000 on every sixth sample so
+       that every generator stays busy, and a path reset whose first cycle
+       is one cycle before, on or after the allocation of a missed peak,
+       placed from the cycles in which samples are accepted. The miss
+       count must equal the model's misses among the peaks allocated before
+       the reset. Both builds
+   * - ``test_probe_slot_reset.py``
+     - a slot strobe and a path reset whose first cycle is one cycle
+       before, on or after the cycle in which the first start of symbol
+       after the strobe is offered, the beat offered again after release,
+       and a single-shot capture on pattern slot 0 with every symbol
+       downlink. ``CAP_DONE``, ``CAP_DISCARDS`` and ``CAP_TIME`` show
+       whether that beat carried the start of slot, against the model
+       ingress. Both builds
+   * - ``test_probe_reset_kept.py``
+     - path resets whose first cycle is placed around a meter window end
+       (with the ready bit clear and set), an overpower fire, stall and gap
+       events, ``CLIP_COUNT`` and ``DPD_SAT`` events, and the first and
+       last busy cycles of a capture, each checked against the meeting
+       rows and the registers that a path reset keeps. Both builds
    * - ``test_probe_bus.py``
      - random APB and AXI traffic from fixed seeds, with the datapath idle,
        against a register and window model built from the tables of
@@ -827,9 +867,7 @@ surroundings. The hardware reset is applied in the first cycle only. The
 rules of the register file are assumed: no request with ``MODE`` 3, no
 request together with a cancel and no flip request while the engine owns
 the banks or the LUT port holds a write. The LUT port's busy flag is
-free. Samples are accepted in any cycle out of path reset and in the
-first cycle of a path reset, because the input skid still takes a sample
-then. The time count is free, so it can jump, hold or step back, but it
+free. Samples are accepted in any cycle out of path reset. The time count is free, so it can jump, hold or step back, but it
 stays below 2\ :sup:`63` and never wraps. Engine flip requests carry any
 epoch and bank, and the adaptation enable and the engine idle flag are
 free. The path is a queue of marked samples (token, flip, forced token)
