@@ -237,21 +237,47 @@ points are given in Sign-off.
        other cores) took 88 min 12 s and 2.47 hours of CPU time, of which
        the test stage took 77 min. Runs on four cores, the number
        ``.ci/run`` keeps to, took 45 min 20 s and 2.67 hours (commit
-       8fe8973) and 59 min 18 s and 3.03 hours on this release, beside two
-       layouts, just over the 3 hours of CPU time that CI is held to
-       (Sign-off, Continuous integration). The closed-loop tests of both
+       8fe8973), 59 min 18 s and 3.03 hours on the version before and
+       61 min 58 s and 3.36 hours on this version (commit 578606b, beside
+       two to four layouts), over the 3 hours of CPU time that CI is held
+       to (Sign-off, Continuous integration). The closed-loop tests of both
        builds simulate hundreds of thousands of cycles each and set the
        wall time.
-   * - ``make pnr`` has not been run as a whole on one set of sources.
-       Each of its 20 layouts is routed with no unrouted net, no router
-       DRC violation, no slew or capacitance violation and positive setup
-       and hold slack at both corners, in separate runs on commits whose
-       RTL of that unit equals this version's (Sign-off, Layout).
-     - The 20 layouts take about 8 hours of layout time on this machine,
-       and the three largest routes (up to 14.8 GB) cannot run side by
-       side in its memory. ``make pnr`` now keeps every layout made from
-       the same sources, so a whole run can be completed over several
-       starts in one ``PNR_DIR``.
+   * - Part of six units is in no layout, which misses the requirement
+       that ``make pnr`` take each block whole, at reduced sizes or unit
+       by unit: the own logic of ``hdfe_cfr_stage``, ``hdfe_solver`` with
+       ``hdfe_solver_dp`` and ``hdfe_solver_mem``, ``hdfe_dpd_actuator``,
+       ``hdfe_ne_accum`` with ``hdfe_ne_basis`` and the lane chain of
+       ``hdfe_ne_grid``, ``hdfe_align`` with ``hdfe_align_fit``, and
+       ``hdfe_obs_capture`` (Sign-off, Layout). Its timing comes from
+       ``make synth`` alone, before placement.
+     - These units have no size parameter that keeps every sub-module and
+       brings the unit under about 40,000 cells, and the parts left out
+       are larger than that or exist only around their sub-modules
+       (``hdfe_solver_dp`` has 58,379 cells and ``hdfe_align_fit`` 63,035
+       in synthesis). The alignment's Farrow filter (35,248 cells) took
+       10.2 GB to lay out, and a layout of 60,000 cells needs about 18 GB,
+       which does not fit beside the other layouts in this machine's
+       23 GB.
+   * - ``make pnr`` fails on two of its 46 layouts, the two below.
+     - Every other layout is routed clean at both corners (Sign-off,
+       Layout).
+   * - ``hdfe_solver_factor`` fails setup at the WC corner by 469.7 ps
+       in its layout, on the combinational path from its ``thresh`` input
+       to its ``refuse`` output.
+     - The one SDC gives every port of a module laid out alone 40% of the
+       period as input and output delay, so a path from port to port keeps
+       20% of the period, where inside ``hdfe_solver`` the same path meets
+       2,712 ps in ``make synth``. A budget of its own for these ports would
+       change the SDC of every layout and was not tried. No RTL change was
+       made for it.
+   * - ``hdfe_solver_prep`` fails setup at the WC corner by 2.4 ps in its
+       layout (2.1 ps with the default repair margin), on the path from
+       ``word_reg`` to its ``load_data`` output.
+     - The output has the SDC's 40% of the period as output delay, so the
+       path from the register keeps 60%. With its setup repair run to a
+       30 ps margin (``syn/config.mk``) the second layout came out no
+       better, and no change of the RTL was tried.
    * - The slew check lists no violation at the macros' clock pins, whose
        Liberty tables end at 227 ps. Those pins reached 596 ps in the
        capture buffer's old placement and reach 295 ps at the right-hand

@@ -26,7 +26,9 @@ splits that cycle between them. The read data leaves ``hdfe_adapt_regs``
 with 20% of the period as output delay and reaches ``hdfe_apb_regs`` at
 80%. The minimum input delay is 5% of the period and the minimum output
 delay zero, with the reasons in the SDC. ``make synth`` exits with an
-error while any unit fails or does not finish.
+error while any unit does not finish, misses a report or one of its
+lines, is timed at another period than 2,712 ps, has negative setup
+slack or builds a writable memory of more than 4,096 bits from flops.
 
 The table comes from one whole ``make synth`` run of all 17 units on
 commit 78613b8, two at a time (``SYN_JOBS=2``), which took 41 min 45 s
@@ -34,7 +36,14 @@ wall at 3.3 GB peak beside a layout, a ``.ci/run`` on two cores and test
 runs on the same machine, and exited without error. Since that commit
 the RTL of ``hdfe_adapt_ctrl`` changed (the abort gating of its status
 strobes and bank claim), and ``make synth`` of ``hdfe_adapt_ctrl`` alone
-on commit 4a395df gave its row. The capture buffer's minimum input delay
+on commit 4a395df gave its row. The gating of the path's advance in the
+first cycle of a path reset then changed ``hdfe_cfr_stage`` (with
+``hdfe_cfr_detect``), ``hdfe_tx_output`` (its meter), ``hdfe_tx_ingress``
+and ``hdfe_dpd_actuator``, and one ``make synth`` run of these four units
+on commit 578606b, two at a time beside layouts, took 15 minutes, passed
+the report's checks and gave their rows. The output stage's worst path
+moved from 56.2 to 27.5 ps although its changed logic lies in the meter,
+not on that path through the trim. The capture buffer's minimum input delay
 in ``syn/hdfe.sdc`` also changed after the run. It is a hold constraint
 of ports that only the capture buffer's own layout has, so it does not
 enter these setup figures, and ``hdfe_obs_capture`` was not run again.
@@ -58,17 +67,17 @@ on their own.
      - 149,380.6
      - 1,186.0
    * - hdfe_dpd_actuator (kept hierarchy, ABC area script; 25 macros)
-     - 501,858
-     - 65,812.7
-     - 363.3
+     - 501,950
+     - 65,818.3
+     - 397.2
    * - hdfe_align (kept hierarchy)
      - 293,817
      - 37,300.2
      - 808.7
    * - hdfe_cfr_stage (3 macros)
-     - 125,387
-     - 19,493.3
-     - 850.6
+     - 125,410
+     - 19,480.9
+     - 788.2
    * - hdfe_solver (7 macros)
      - 83,587
      - 12,919.9
@@ -78,9 +87,9 @@ on their own.
      - 73,789.7
      - 200.8
    * - hdfe_tx_output
-     - 54,507
-     - 7,036.7
-     - 56.2
+     - 54,435
+     - 7,025.2
+     - 27.5
    * - hdfe_dpd_basis
      - 46,215
      - 5,553.4
@@ -118,9 +127,9 @@ on their own.
      - 236.6
      - 224.8
    * - hdfe_tx_ingress
-     - 778
-     - 111.8
-     - 412.5
+     - 701
+     - 107.8
+     - 417.8
 
 The register file loads its commit request, its fault and meter clears
 and the engine register select, address and write flag in the APB setup
@@ -243,58 +252,116 @@ of the stream ports).
 Layout
 ------
 
-``make pnr`` runs outside CI. It lays out each unit in ``PNR_LAYOUTS``
+``make pnr`` runs outside CI. It lays out each entry of ``PNR_LAYOUTS``
 with the OpenROAD flow from the same ``syn/config.mk`` and
 ``syn/hdfe.sdc``, three at a time (``PNR_JOBS``), and ``syn/pnr_sta.tcl``
 times each routed design at the WC and BC corners. A layout is named by
-its unit, or by unit.small for the small-build parameters. The sources
-are copied first (``make pnr-src``), so a layout started on its own keeps
-the sources it began with. A finished layout records a digest of the
-RTL, ``syn/config.mk``, ``syn/hdfe.sdc`` and the layout scripts it was
-made from, and ``make pnr`` runs again only the layouts whose digest
-differs from that of the sources it copies, so a whole run can be taken
-up again in the same ``PNR_DIR`` after a stop. ``syn/pnr_report.py`` then
-prints one line per layout and fails on a layout of other sources, a
-missing report, an unrouted net, a router DRC violation, a max-slew or
-max-capacitance violation at either corner or negative setup or hold
-slack at either corner.
+its module, or by module.small for the small-build parameters. The
+sources are copied first (``make pnr-src``), so a layout started on its
+own keeps the sources it began with. A finished layout records a digest
+of its own sources: the RTL of its module and of every module named
+there, the includes, the lines of ``syn/config.mk`` other than the
+settings of other modules, ``syn/hdfe.sdc``, ``syn/pnr_sta.tcl`` and a
+macro placement script that its settings name. ``make pnr`` runs again
+only the layouts whose digest differs from that of the sources it
+copies, so a whole run can be taken up again in the same ``PNR_DIR``
+after a stop, and a change of one unit lays out only that unit again.
+``syn/pnr_report.py`` then prints one line per layout and fails on a
+layout of other sources, a missing report, an unrouted net, a router DRC
+violation, a max-slew or max-capacitance violation at either corner or
+negative setup or hold slack at either corner.
 
-Layout is run at 2,712 ps. ``PNR_LAYOUTS`` lists 20 layouts that cover
-every unit, whole where it is under about 40,000 cells and otherwise as
-its repeated sub-unit or with fewer lanes or macros. The register file
-is laid out at the small build's parameters (``hdfe_apb_regs.small``),
-because its whole layout passed 22 GB in the detailed route. The LUT
-builder's hold repair keeps a margin of 25 ps (``syn/config.mk``),
-because with the default margin its macro write address failed hold at
-the BC corner by 11.7 ps after the route. The capture buffer's six macros
-are placed by hand (``syn/capbuf_macros.tcl``) and its hold repair keeps a
-margin of 20 ps. ``make pnr`` as a whole has not been run.
+Layout is run at 2,712 ps. A unit under about 40,000 cells in ``make
+synth`` is laid out whole. The register file is laid out at the small
+build's parameters (``hdfe_apb_regs.small``), because its whole layout
+passed 22 GB in the detailed route, and the basis front end at the small
+build's 8 LUTs (``hdfe_dpd_basis.small``, 39,464 cells in synthesis),
+which keeps every one of its sub-modules. The other units past 40,000
+cells are laid out one sub-module at a time, each distinct sub-module
+once with the parameters its parent gives it, or with fewer lanes or
+macros where it repeats them. The LUT builder's hold repair keeps a
+margin of 25 ps (``syn/config.mk``), because with the default margin its
+macro write address failed hold at the BC corner by 11.7 ps after the
+route. The capture buffer's six macros are placed by hand
+(``syn/capbuf_macros.tcl``) and its hold repair keeps a margin of 20 ps.
 
-The layouts below ran with ``make pnr-NAME`` after one ``make pnr-src``
-on the commit given, up to four at a time beside test, synthesis and CI
-runs. From commit 4096716 to this release ``git diff`` shows changes of
-``rtl/`` in ``hdfe_lut_builder.v``, whose layout ran again on 09ae3f0, in
-``hdfe_adapt_ctrl.v`` and ``hdfe_adapt_ctrl_ant.v`` after 78613b8, in
-``hdfe_top.v``, which no layout contains, and in the bound checkers of
-``rtl/check/``, which are not synthesized. The changes of
-``syn/config.mk`` and ``syn/hdfe.sdc`` in that time are settings of the
-capture buffer alone (its macro placement, hold and slew margins and
-the minimum input delay of its ports). The register file's layout ran on 78613b8.
-The controller's and the capture buffer's ran on 1513f99, whose sources
-are this release's, and so did those of the ingress, the commit engine,
-the engine's control memory, the magnitude sub-unit, the accumulator lane
-and the pulse generator, which gave the same cells, area and slack as on
-their earlier commits. Each row is
-printed by ``syn/pnr_report.py``, and each layout has no unrouted net,
-no router DRC violation and no max-slew or max-capacitance violation at
-the WC or BC corner. Slack is given in ps, and cells are counted after
-layout without fill and tap cells.
+.. list-table:: What the layouts of each unit past 40,000 cells hold
+   :header-rows: 1
 
-.. list-table:: Layouts of this release, ``make pnr``
+   * - unit
+     - laid out
+     - in no layout
+   * - ``hdfe_tx_output``
+     - every sub-module: ``hdfe_out_trim``, ``hdfe_out_step``,
+       ``hdfe_out_ramp``, ``hdfe_out_egress``, ``hdfe_out_power``,
+       ``hdfe_out_ovp`` and ``hdfe_out_meter``
+     - nothing, the unit itself only wires its sub-modules
+   * - ``hdfe_dpd_basis``
+     - the whole unit at 8 LUTs, and ``hdfe_dpd_mag`` alone
+     - nothing
+   * - ``hdfe_cfr_stage``
+     - ``hdfe_cfr_gen`` (one of 8), ``hdfe_cfr_detect``,
+       ``hdfe_cfr_rsqrt`` with ``hdfe_cfr_newton``, ``hdfe_cfr_excess``,
+       ``hdfe_cfr_pulse_mem`` and ``hdfe_cfr_delay``
+     - the stage's own logic: allocation to the lowest free generator,
+       the sum of the generators, the saturating subtraction and the miss
+       counter
+   * - ``hdfe_solver``
+     - ``hdfe_solver_prep`` with ``hdfe_fp_add`` and ``hdfe_fp_mul``,
+       ``hdfe_solver_factor`` with ``hdfe_solver_rsqrt``,
+       ``hdfe_solver_subst`` and ``hdfe_solver_cmac``
+     - the solver's own control, and ``hdfe_solver_dp`` around its
+       complex MAC (operand registers and the pivot and vector arrays,
+       58,379 cells in synthesis with the MAC) with the work memory
+       wrapper ``hdfe_solver_mem``
+   * - ``hdfe_dpd_actuator``
+     - ``hdfe_dpd_lut_lane`` (one of 24), ``hdfe_dpd_lut_port`` and
+       ``hdfe_dpd_lut_tree``
+     - the actuator's own logic: bank select, the centre pair and sideband
+       pipeline, rounding, saturation and bypass, and the saturation
+       counter
+   * - ``hdfe_ne_accum``
+     - ``hdfe_ne_lane`` (one of 68), ``hdfe_ne_front`` with
+       ``hdfe_ne_mul`` and ``hdfe_sqrt``, ``hdfe_ne_fp32`` and
+       ``hdfe_ne_mat_word``
+     - the accumulator's own logic, ``hdfe_ne_basis`` (two
+       ``hdfe_ne_mul`` per coefficient) and the lane chain of
+       ``hdfe_ne_grid``
+   * - ``hdfe_align``
+     - ``hdfe_align_corr`` (2 of 16 lanes), ``hdfe_align_farrow``,
+       ``hdfe_align_peak``, ``hdfe_align_slope``, ``hdfe_align_solve``
+       with ``hdfe_align_fpu``, ``hdfe_align_window`` (5 taps, the largest
+       of its three instances) and ``hdfe_align_square``
+     - the unit's own control, delay steps and results, and
+       ``hdfe_align_fit`` (63,035 cells in
+       synthesis) around its squarers
+   * - ``hdfe_obs_capture``
+     - ``hdfe_obs_capbuf`` (2 of the 8 macros of each signal)
+     - the capture control: start, tap, discard checks and word assembly
+
+The logic in no layout is part of the known issues. The glue modules
+(``hdfe_top``, ``hdfe_tx_path`` and ``hdfe_adapt_engine``) are laid out
+only in the parts that are units of their own.
+
+The layouts below were made from one copy of this version's sources by
+``make pnr-NAME``, up to six at a time with 1 to 4 cores each
+(``PNR_CORES``), beside a ``.ci/run``, a ``make synth`` of four units and
+test runs on the same machine, over about seven hours. Two of them ran
+out of the machine's memory and were laid out again: the engine's matrix
+memory from the start, and the basis front end from its global route,
+which the flow resumes in its own work folder, so its minutes leave out
+the first detailed route. The register file's detailed route was held for
+about 34 minutes while the LUT builder routed, and its minutes include
+that time. ``hdfe_solver_prep`` was laid out a second time with its setup
+repair run to a 30 ps margin, and the row gives that layout. A final
+``make pnr`` on this version found every layout current and ran none
+again. Slack is given in ps, and cells are counted after layout without
+fill and tap cells.
+
+.. list-table:: Layouts by ``make pnr``
    :header-rows: 1
 
    * - layout
-     - commit
      - size
      - cells
      - macros
@@ -307,20 +374,18 @@ layout without fill and tap cells.
      - minutes
      - peak GB
    * - hdfe_tx_ingress
-     - 1513f99
      - whole
-     - 910
+     - 842
      - 0
-     - 129.1
-     - 47.0%
-     - 321.6
-     - 47.1
-     - 445.2
-     - 51.1
-     - 3
-     - 1.2
+     - 125.9
+     - 47.5%
+     - 388.6
+     - 49.5
+     - 467.6
+     - 51.5
+     - 4
+     - 0.9
    * - hdfe_commit_engine
-     - 1513f99
      - whole
      - 1,705
      - 0
@@ -330,23 +395,9 @@ layout without fill and tap cells.
      - 21.9
      - 310.4
      - 52.0
-     - 4
-     - 1.4
-   * - hdfe_adapt_ctrl_mem (of hdfe_adapt_engine)
-     - 1513f99
-     - whole
-     - 1,378
-     - 0
-     - 178.9
-     - 52.6%
-     - 188.9
-     - 27.9
-     - 380.2
-     - 47.0
-     - 3
-     - 1.3
+     - 6
+     - 1.1
    * - hdfe_obs_sched
-     - 1513f99
      - whole
      - 6,443
      - 0
@@ -356,49 +407,9 @@ layout without fill and tap cells.
      - 27.5
      - 309.0
      - 45.5
-     - 18
-     - 2.7
-   * - hdfe_dpd_mag (of hdfe_dpd_basis)
-     - 1513f99
-     - sub-unit
-     - 6,631
-     - 0
-     - 864.5
-     - 40.3%
-     - 365.5
-     - 89.7
-     - 1061.2
-     - 48.1
-     - 9
-     - 2.5
-   * - hdfe_adapt_regs (of hdfe_adapt_engine)
-     - 4096716
-     - whole
-     - 13,978
-     - 0
-     - 1,803.5
-     - 35.2%
-     - 464.0
-     - 27.6
-     - 799.4
-     - 58.0
-     - 78
-     - 5.5
-   * - hdfe_lut_builder
-     - 09ae3f0
-     - whole
-     - 41,135
-     - 3
-     - 6,462.8
-     - 43.8%
-     - 7.0
-     - 59.7
-     - 290.9
-     - 21.0
-     - 43
-     - 12.7
+     - 40
+     - 2.4
    * - hdfe_adapt_ctrl
-     - 1513f99
      - whole
      - 13,982
      - 0
@@ -408,101 +419,45 @@ layout without fill and tap cells.
      - 29.4
      - 377.7
      - 26.4
-     - 26
-     - 4.7
-   * - hdfe_hb_interp
-     - 09ae3f0
+     - 30
+     - 4.8
+   * - hdfe_adapt_ctrl_mem
      - whole
-     - 13,539
+     - 1,378
      - 0
-     - 1,907.9
-     - 40.4%
-     - 943.4
-     - 37.2
-     - 1,285.4
-     - 51.3
-     - 21
-     - 4.4
-   * - hdfe_out_trim (of hdfe_tx_output)
-     - 09ae3f0
-     - sub-unit
-     - 17,764
+     - 178.9
+     - 52.6%
+     - 188.9
+     - 27.9
+     - 380.2
+     - 47.0
+     - 4
+     - 1.1
+   * - hdfe_adapt_regs
+     - whole
+     - 13,978
      - 0
-     - 2,155.9
-     - 42.4%
-     - 70.0
-     - 69.3
-     - 901.8
-     - 51.6
-     - 15
+     - 1,803.5
+     - 35.2%
+     - 464.0
+     - 27.6
+     - 799.4
+     - 58.0
+     - 54
      - 5.5
-   * - hdfe_cfr_gen (one of a CFR stage's 8 pulse generators)
-     - 1513f99
-     - sub-unit
-     - 10,991
-     - 0
-     - 1,451.3
-     - 41.1%
-     - 94.9
-     - 39.3
-     - 325.1
-     - 50.8
-     - 15
-     - 3.7
-   * - hdfe_ne_lane (one of the accumulator's 68 lanes)
-     - 1513f99
-     - sub-unit
-     - 10,792
-     - 0
-     - 1,396.1
-     - 41.2%
-     - 324.7
-     - 48.5
-     - 1033.7
-     - 26.9
-     - 13
-     - 3.5
-   * - hdfe_align_corr (2 of the correlator's 16 lanes)
-     - 09ae3f0
-     - reduced
-     - 16,980
-     - 0
-     - 2,172.8
-     - 40.5%
-     - 959.5
-     - 53.0
-     - 1,465.9
-     - 47.3
-     - 21
-     - 5.2
-   * - hdfe_solver_cmac (of hdfe_solver)
-     - 09ae3f0
-     - sub-unit
-     - 23,968
-     - 0
-     - 3,419.4
-     - 41.5%
-     - 392.6
-     - 51.7
-     - 1,075.4
-     - 25.0
-     - 33
-     - 7.3
-   * - hdfe_polar_clip
-     - 09ae3f0
+   * - hdfe_adapt_mat
      - whole
-     - 26,989
-     - 0
-     - 3,481.0
-     - 40.3%
-     - 217.5
-     - 36.2
-     - 987.7
-     - 49.2
-     - 24
-     - 8.1
+     - 24,632
+     - 8
+     - 5,928.1
+     - 41.5%
+     - 485.8
+     - 60.2
+     - 1001.9
+     - 50.0
+     - 42
+     - 9.8
    * - hdfe_axi_window
-     - 09ae3f0
      - whole
      - 14,005
      - 0
@@ -512,36 +467,9 @@ layout without fill and tap cells.
      - 31.9
      - 393.7
      - 50.3
-     - 27
-     - 5.6
-   * - hdfe_dpd_lut_lane (one of the actuator's 24 LUT lanes)
-     - 09ae3f0
-     - sub-unit
-     - 11,741
-     - 1
-     - 1,788.7
-     - 41.2%
-     - 1,077.3
-     - 8.9
-     - 1,330.5
-     - 37.5
-     - 19
-     - 4.0
-   * - hdfe_adapt_mat (of hdfe_adapt_engine)
-     - 09ae3f0
-     - whole
-     - 24,632
-     - 8
-     - 5,928.1
-     - 41.5%
-     - 485.8
-     - 60.2
-     - 1,001.9
-     - 50.0
-     - 60
-     - 9.0
+     - 33
+     - 5.7
    * - hdfe_apb_regs.small
-     - 78613b8
      - small build
      - 18,870
      - 0
@@ -551,11 +479,430 @@ layout without fill and tap cells.
      - 58.7
      - 145.6
      - 51.4
-     - 35
-     - 11.2
-   * - hdfe_obs_capbuf (2 of the 8 macros of each signal, of hdfe_obs_capture)
-     - 1513f99
-     - reduced
+     - 83
+     - 9.9
+   * - hdfe_lut_builder
+     - whole
+     - 41,135
+     - 3
+     - 6,462.8
+     - 43.8%
+     - 7.0
+     - 59.7
+     - 290.9
+     - 21.0
+     - 57
+     - 12.8
+   * - hdfe_hb_interp
+     - whole
+     - 13,539
+     - 0
+     - 1,907.9
+     - 40.4%
+     - 943.4
+     - 37.2
+     - 1285.4
+     - 51.3
+     - 24
+     - 4.4
+   * - hdfe_out_trim
+     - sub-module
+     - 17,764
+     - 0
+     - 2,155.9
+     - 42.4%
+     - 70.0
+     - 69.3
+     - 901.8
+     - 51.6
+     - 29
+     - 5.2
+   * - hdfe_out_step
+     - sub-module
+     - 680
+     - 0
+     - 101.8
+     - 42.2%
+     - 1039.6
+     - 104.9
+     - 1373.0
+     - 50.7
+     - 4
+     - 0.9
+   * - hdfe_out_ramp
+     - sub-module
+     - 8,369
+     - 0
+     - 1,067.7
+     - 40.4%
+     - 331.2
+     - 62.1
+     - 504.0
+     - 51.5
+     - 31
+     - 2.8
+   * - hdfe_out_egress
+     - sub-module
+     - 1,459
+     - 0
+     - 208.6
+     - 43.3%
+     - 423.0
+     - 58.1
+     - 487.1
+     - 51.4
+     - 5
+     - 1.1
+   * - hdfe_out_power
+     - sub-module
+     - 8,231
+     - 0
+     - 1,012.7
+     - 40.8%
+     - 191.5
+     - 96.4
+     - 975.4
+     - 52.1
+     - 28
+     - 2.7
+   * - hdfe_out_ovp
+     - sub-module
+     - 13,285
+     - 0
+     - 2,052.3
+     - 41.2%
+     - 200.1
+     - 43.8
+     - 380.0
+     - 54.2
+     - 29
+     - 4.8
+   * - hdfe_out_meter
+     - sub-module
+     - 7,089
+     - 0
+     - 957.2
+     - 42.2%
+     - 188.9
+     - 42.6
+     - 375.4
+     - 51.1
+     - 29
+     - 2.5
+   * - hdfe_cfr_gen
+     - sub-module
+     - 10,991
+     - 0
+     - 1,451.3
+     - 41.1%
+     - 94.9
+     - 39.3
+     - 325.1
+     - 50.8
+     - 17
+     - 3.7
+   * - hdfe_cfr_detect
+     - sub-module
+     - 7,084
+     - 0
+     - 929.0
+     - 41.0%
+     - 1038.1
+     - 55.4
+     - 1353.8
+     - 47.9
+     - 15
+     - 2.6
+   * - hdfe_cfr_rsqrt
+     - sub-module
+     - 13,351
+     - 0
+     - 1,875.5
+     - 41.1%
+     - 1015.2
+     - 32.8
+     - 1344.4
+     - 49.2
+     - 27
+     - 4.3
+   * - hdfe_cfr_excess
+     - sub-module
+     - 5,918
+     - 0
+     - 763.2
+     - 40.8%
+     - 521.9
+     - 56.4
+     - 1121.5
+     - 50.0
+     - 15
+     - 2.0
+   * - hdfe_cfr_pulse_mem
+     - sub-module
+     - 5,513
+     - 2
+     - 3,886.0
+     - 41.0%
+     - 280.8
+     - 18.3
+     - 422.3
+     - 26.4
+     - 42
+     - 3.3
+   * - hdfe_cfr_delay
+     - sub-module
+     - 4,649
+     - 1
+     - 1,039.0
+     - 42.0%
+     - 975.7
+     - 26.6
+     - 1312.3
+     - 11.3
+     - 22
+     - 2.0
+   * - hdfe_solver_prep
+     - sub-module
+     - 17,483
+     - 0
+     - 2,415.1
+     - 41.9%
+     - -2.4
+     - 34.5
+     - 272.7
+     - 30.7
+     - 24
+     - 6.3
+   * - hdfe_solver_factor
+     - sub-module
+     - 7,454
+     - 0
+     - 1,018.0
+     - 41.7%
+     - -469.7
+     - 38.9
+     - 81.7
+     - 23.7
+     - 18
+     - 3.2
+   * - hdfe_solver_subst
+     - sub-module
+     - 693
+     - 0
+     - 92.8
+     - 48.0%
+     - 430.4
+     - 71.4
+     - 489.7
+     - 51.4
+     - 3
+     - 0.9
+   * - hdfe_solver_cmac
+     - sub-module
+     - 23,968
+     - 0
+     - 3,419.4
+     - 41.5%
+     - 392.6
+     - 51.7
+     - 1075.4
+     - 25.0
+     - 41
+     - 7.3
+   * - hdfe_dpd_basis.small
+     - small build
+     - 37,694
+     - 0
+     - 4,867.3
+     - 40.3%
+     - 323.3
+     - 61.4
+     - 1046.2
+     - 48.2
+     - 48
+     - 11.5
+   * - hdfe_dpd_mag
+     - sub-module
+     - 6,631
+     - 0
+     - 864.5
+     - 40.3%
+     - 365.5
+     - 89.7
+     - 1061.2
+     - 48.1
+     - 20
+     - 2.3
+   * - hdfe_dpd_lut_lane
+     - sub-module
+     - 11,741
+     - 1
+     - 1,788.7
+     - 41.2%
+     - 1077.3
+     - 8.9
+     - 1330.5
+     - 37.5
+     - 19
+     - 3.9
+   * - hdfe_dpd_lut_port
+     - sub-module
+     - 5,287
+     - 1
+     - 3,543.8
+     - 41.0%
+     - 356.6
+     - 23.0
+     - 457.8
+     - 16.6
+     - 38
+     - 3.3
+   * - hdfe_dpd_lut_tree
+     - sub-module
+     - 5,084
+     - 0
+     - 716.9
+     - 43.6%
+     - 1054.5
+     - 31.3
+     - 1366.8
+     - 49.8
+     - 16
+     - 1.9
+   * - hdfe_ne_lane
+     - sub-module
+     - 10,792
+     - 0
+     - 1,396.1
+     - 41.2%
+     - 324.7
+     - 48.5
+     - 1033.7
+     - 26.9
+     - 24
+     - 3.6
+   * - hdfe_ne_front
+     - sub-module
+     - 24,322
+     - 0
+     - 3,885.3
+     - 43.0%
+     - 880.9
+     - 48.6
+     - 1317.6
+     - 23.4
+     - 40
+     - 7.7
+   * - hdfe_ne_fp32
+     - sub-module
+     - 1,415
+     - 0
+     - 216.9
+     - 43.0%
+     - 1134.4
+     - 13.8
+     - 1411.9
+     - 32.7
+     - 6
+     - 1.1
+   * - hdfe_ne_mat_word
+     - sub-module
+     - 2,802
+     - 0
+     - 432.4
+     - 43.9%
+     - 1177.3
+     - 12.8
+     - 1428.6
+     - 25.9
+     - 11
+     - 1.4
+   * - hdfe_align_corr
+     - 2 of 16 lanes
+     - 16,980
+     - 0
+     - 2,172.8
+     - 40.5%
+     - 959.5
+     - 53.0
+     - 1465.9
+     - 47.3
+     - 28
+     - 5.2
+   * - hdfe_align_farrow
+     - sub-module
+     - 35,248
+     - 0
+     - 4,493.8
+     - 40.4%
+     - 233.5
+     - 61.4
+     - 1001.1
+     - 45.1
+     - 28
+     - 10.2
+   * - hdfe_align_peak
+     - sub-module
+     - 7,762
+     - 0
+     - 1,021.6
+     - 40.9%
+     - 654.8
+     - 32.2
+     - 1192.3
+     - 35.6
+     - 17
+     - 3.1
+   * - hdfe_align_slope
+     - sub-module
+     - 17,968
+     - 0
+     - 2,510.6
+     - 41.5%
+     - 791.3
+     - 38.6
+     - 1253.0
+     - 35.5
+     - 29
+     - 5.6
+   * - hdfe_align_solve
+     - sub-module
+     - 15,481
+     - 0
+     - 2,099.7
+     - 41.2%
+     - 723.0
+     - 39.7
+     - 1351.4
+     - 28.2
+     - 30
+     - 5.2
+   * - hdfe_align_square
+     - sub-module
+     - 1,544
+     - 0
+     - 205.3
+     - 41.6%
+     - 1077.4
+     - 78.0
+     - 1379.6
+     - 47.2
+     - 6
+     - 1.1
+   * - hdfe_align_window
+     - sub-module
+     - 4,882
+     - 0
+     - 594.8
+     - 40.9%
+     - 256.5
+     - 34.3
+     - 417.2
+     - 50.0
+     - 23
+     - 2.1
+   * - hdfe_obs_capbuf
+     - 2 of 8 macros a signal
      - 19,562
      - 6
      - 19,396.9
@@ -564,25 +911,22 @@ layout without fill and tap cells.
      - 66.9
      - 888.2
      - 26.7
-     - 57
-     - 14.8
+     - 67
+     - 14.6
 
-The eleven layouts of 09ae3f0 other than the LUT builder had last been
-routed on commits that were not recorded. On 09ae3f0 they gave the same
-cells, area and slack as then, and now pass the slew and capacitance
-check as well. The LUT builder's layout, run again for its change of
-the stale check, closes setup at the WC corner with 7.0 ps. The
-observation schedule's layout on 1513f99 has 6,443 cells against the
-7,413 of its run on 4096716, with the same RTL, and the difference was
-not traced. With the register file and the capture buffer, every one of
-the 20 layouts is routed without a failure of ``syn/pnr_report.py``, but
-in separate runs on the commits given, so ``make pnr`` as a whole has not
-been run on one set of sources. The capture buffer's first detailed route
-of this version (hand placement, default slew margin) passed with 0 DRC
-violations and positive slack, but failed the slew check with 87
-violations at the WC corner (worst 399 ps against 320 ps, all on
-placement buffers of the write-data nets), so its design repair now aims
-30% below the limit (``syn/config.mk``).
+
+No layout has an unrouted net, a router DRC violation or a max-slew or
+max-capacitance violation at the WC or BC corner, and every hold slack is
+positive. Two layouts fail setup at the WC corner, each on a path to an
+output port, which the SDC gives 40% of the period as output delay:
+``hdfe_solver_factor`` by 469.7 ps on the combinational path from its
+``thresh`` input to its ``refuse`` output, and ``hdfe_solver_prep`` by
+2.4 ps from ``word_reg`` to ``load_data`` (Known issues). Among the
+others the worst setup slack is the register file's 3.9 ps and the worst
+hold slack the LUT lane's 8.9 ps, both at the WC corner. The layouts that
+ran before gave the same cells, area and slack as on their earlier
+commits, apart from the ingress, whose RTL changed (842 cells against
+910).
 
 Gate-level test
 ---------------
@@ -694,9 +1038,12 @@ every one passed. Eight test workers doubled the CPU time of a test for
 little wall time, so ``.ci/run`` uses at most four cores (``CI_CORES``).
 The run on two cores (commit 78613b8, ``CI_CORES=2``, beside a layout, a
 whole ``make synth`` and test runs on the other cores) took 88 min 12 s
-and 2.47 hours of CPU time for 1,019 tests. The run of this release
-(commit 406cab2, four cores, beside two layouts and ``make papr`` on the
-other cores) took 59 min 18 s and 3.03 hours for 1,095 tests. An earlier
+and 2.47 hours of CPU time for 1,019 tests. The run of this version
+(commit 578606b, four cores, beside two to four layouts and a ``make
+synth`` of four units on the other cores) took 61 min 58 s and 3.36 hours
+for 1,145 tests. The run of the version before (commit 406cab2, four
+cores, beside two layouts and ``make papr``) took 59 min 18 s and 3.03
+hours for 1,095 tests. An earlier
 run on four cores (commit 8fe8973, beside a layout) took 45 min 20 s and
 2.67 hours for 1,019 tests. The CPU time of a test grows with the load of
 the machine and with the number of workers, and the 76 tests added since
@@ -707,50 +1054,60 @@ the machine and with the number of workers, and the 76 tests added since
 
    * - stage
      - 2 cores, 78613b8
+     - 4 cores, 578606b
      - 4 cores, 406cab2
      - 4 cores, 8fe8973
    * - setup
      - 2 / 1
+     - 4 / 4
      - 1 / 1
      - 2 / 2
    * - lint
      - 26 / 26
+     - 23 / 23
      - 25 / 25
      - 26 / 26
    * - test
      - 4,637 / 7,803
+     - 3,240 / 10,837
      - 3,074 / 9,626
      - 2,276 / 8,392
    * - elab
      - 35 / 37
+     - 41 / 50
      - 33 / 39
      - 33 / 40
    * - coverage
      - 2 / 2
      - 3 / 3
+     - 3 / 3
      - 2 / 2
    * - formal
      - 32 / 33
+     - 24 / 33
      - 21 / 33
      - 27 / 40
    * - mutants
      - 442 / 822
+     - 305 / 972
      - 311 / 996
      - 287 / 945
    * - equiv
      - 116 / 163
+     - 78 / 189
      - 90 / 201
      - 67 / 182
    * - all
      - 5,292 / 8,887
+     - 3,718 / 12,110
      - 3,558 / 10,924
      - 2,720 / 9,629
 
 No test failed or was marked to fail in these runs. In each, where only
 the top-level tests of ``LINE_TESTS`` and the unit benches count lines
 and branches, coverage was 1,448 of 1,451 lines and 1,580 of 1,583
-branches with 61 of 61 cover points. The run of this release counted
-from 1,278 runs of 16 benches.
+branches with 61 of 61 cover points. The run of this version counted
+from 1,332 runs of 16 benches.
 
 The test stage is bound by simulation. Line and branch instrumentation
 doubles the time of a top-level simulation (a closed-loop step of the
@@ -801,14 +1158,13 @@ same path from the capture sideband to the downlink flag as before.
 Layout
 ~~~~~~
 
-The detailed route bounds what runs on this machine. It took 12.7 GB
-for the LUT builder (41,135 cells, 3 macros), 11.2 GB for the register
-file at the small build's parameters and 14.8 GB for the capture buffer,
-so two such routes do not fit beside a test run in its 23 GB. The
-register file and the capture buffer were routed for the first time on
-this version, each with the machine nearly to itself. ``make pnr`` as a
-whole has not been run, because its 20 layouts take about 8 hours of
-layout time here and cannot all run three at a time in the memory.
+The detailed route bounds what runs on this machine. It took 12.8 GB
+for the LUT builder (41,135 cells, 3 macros), 11.5 GB for the basis front
+end at the small build's parameters and 14.6 GB for the capture buffer,
+so two such routes do not fit beside a test run in its 23 GB, and the
+layouts of this version were started by their expected peak memory. Two
+routes that met other peaks were stopped by the kernel and run again
+(Layout).
 
 The unit SDC counts input delays from the ideal clock edge while each
 layout's registers capture on the propagated clock, so the setup checks
@@ -835,7 +1191,7 @@ a centre pair with every pin edge facing a channel of standard cells about
 release's RTL, run with ``NUM_CORES=2`` one layout at a time. Latency,
 margin, slack and clock arrival are given in ps. The detailed route of
 the new placement, with the slew margin of 30%, is the row of the
-capture buffer in the layout table above (57 minutes, 14.8 GB).
+capture buffer in the layout table above.
 
 .. list-table:: Capture buffer after global route
    :header-rows: 1

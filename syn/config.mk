@@ -110,6 +110,11 @@ HDFE_HOLD_MARGIN_hdfe_lut_builder := 25
 # slack at the WC corner after global route with the default margin, so its
 # hold repair is run to 20 ps to leave room for the detailed route.
 HDFE_HOLD_MARGIN_hdfe_obs_capbuf := 20
+# The solver's preparation unit kept -2.1 ps at the WC corner after the
+# route on its path from word_reg to the load_data port, and still -2.4 ps
+# with its setup repair run to 30 ps. The setting exports itself for that
+# unit alone, so that the other layouts keep their sources.
+HDFE_SETUP_MARGIN_hdfe_solver_prep := $(if $(filter hdfe_solver_prep,$(HDFE_UNIT)),$(eval export SETUP_SLACK_MARGIN := 30))
 
 export HOLD_SLACK_MARGIN = $(or $(HDFE_HOLD_MARGIN_$(HDFE_UNIT)),0)
 

@@ -86,7 +86,7 @@ with the slang plugin, Icarus Verilog and GNU time.
 | `make papr`, `make aclr`, `make aclr-loop` | PAPR and EVM of the RTL output, ACLR of the testbench PA alone, and the closed loop in RTL on every antenna of both builds |
 | `make synth` | synthesizes each unit alone at full size, because the whole top does not finish synthesis on this machine, and times it with OpenSTA |
 | `make sta-top` | times the paths between units on the netlist of `make gate-synth` at the slow corner, and fails on negative slack between units |
-| `make pnr` | lays out each entry of `PNR_LAYOUTS` from one `syn/config.mk` and `syn/hdfe.sdc`, a unit whole below about 40,000 cells and otherwise a repeated sub-unit or a reduced size, and times it at the WC and BC corners (outside CI) |
+| `make pnr` | lays out each entry of `PNR_LAYOUTS` from one `syn/config.mk` and `syn/hdfe.sdc`, a unit whole below about 40,000 cells, the register file and the basis front end at the small build's size, and the other units one sub-module at a time, and times each at the WC and BC corners (outside CI) |
 | `make gate-synth`, `make gate-rtl`, `make gate`, `make gate-engine-rtl`, `make gate-units` | netlist of the top at the smallest parameter set, the gate-level testbench on the RTL and then on the netlist with traces compared, the same with the adaptation engine as RTL, and the unit netlists of `GATE_UNIT_LAYOUTS` out of reset from X |
 | `make regs` | writes `sw/hdfe_regs.h` from `rtl/include/hdfe_defs.vh` with `sw/gen_regs.py` |
 
@@ -111,10 +111,10 @@ with the slang plugin, Icarus Verilog and GNU time.
 | input-to-DAC latency across every commit kind | fixed | 443 input samples | `make test` (`test_path_commits.py`) |
 | line and branch coverage of the RTL, both builds, unit benches and the three top-level tests of `LINE_TESTS` | 90% each | 99.8% (1,448 of 1,451 points) of lines and 99.8% (1,580 of 1,583) of branches, 24 exclusions with reasons | `make coverage` |
 | cover points of the test plan | every one hit | 61 of 61 | `make coverage` |
-| clock at the slow corner, no negative setup or hold slack at the slow and fast corners | 368.64 MHz (2,712 ps) | every unit of `make synth` meets 2,712 ps at the slow corner before placement (worst setup slack +56.2 ps, `hdfe_tx_output`). Each of the 20 layouts of `make pnr` is routed with positive setup and hold slack (worst +3.9 ps, the register file at WC) and no DRC, slew or capacitance violation at the WC and BC corners, in separate runs on commits with this version's unit RTL, but `make pnr` has not run as a whole (listed). `make sta-top` times the paths between units on the gate-synth netlist (smallest parameter set, before placement, setup only, no paths from the reset sources) at +323.3 ps or better, apart from 13 port-only wires into the register file at down to -285.3 ps. The unit SDC counts input delays from the ideal clock, so input paths are optimistic by the capturing clock's insertion delay. The whole large-build top is neither synthesized nor laid out as one netlist (all listed) | `make synth`, `make pnr`, `make sta-top` |
+| clock at the slow corner, no negative setup or hold slack at the slow and fast corners | 368.64 MHz (2,712 ps) | every unit of `make synth` meets 2,712 ps at the slow corner before placement (worst setup slack +27.5 ps, `hdfe_tx_output`). Of the 46 layouts of `make pnr`, made from this version's sources, 44 are routed with positive setup and hold slack (worst +3.9 ps, the two-antenna register file `hdfe_apb_regs.small`, at WC) and no DRC, slew or capacitance violation at the WC and BC corners. `hdfe_solver_factor` (-469.7 ps, a port-to-port path) and `hdfe_solver_prep` (-2.4 ps) miss setup at WC (listed). Parts of six units are in no layout (listed). `make sta-top` times the paths between units on the gate-synth netlist (smallest parameter set, before placement, setup only, no paths from the reset sources) at +323.3 ps or better, apart from 13 port-only wires into the register file at down to -285.3 ps. The unit SDC counts input delays from the ideal clock, so input paths are optimistic by the capturing clock's insertion delay. The whole large-build top is neither synthesized nor laid out as one netlist (all listed) | `make synth`, `make pnr`, `make sta-top` |
 | formal proofs of commit and bank ownership (one antenna) and of the builder's readiness after its flip request (two antennas) | every property | 9 of 9 tasks pass, every property unbounded (k-induction at depths 6 to 12, abc pdr for the builder) | `make formal` |
 | mutants | 30 one-line RTL faults, half in control logic, each killed by a test or proved equivalent by eqy or mcy, at most two waived | 45 rows (22 in control logic): 37 killed by a testbench check, 6 proved equivalent (2 by eqy, 4 by SymbiYosys on a miter, listed), 2 waived (M16, M21), no survivor left | `make mutants`, `make equiv` |
-| `.ci/run` on a clean clone with an empty HOME | about half an hour | missed (listed): 59 min 18 s and 3.03 h of CPU time on four cores (the default) for this version, beside two layouts. On two cores (commit 78613b8, 76 fewer tests) 88 min 12 s and 2.47 h. Stages in Sign-off | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME | about half an hour | missed (listed): 61 min 58 s and 3.36 h of CPU time on four cores (the default) for this version (commit 578606b), beside two to four layouts. On two cores (commit 78613b8, 126 fewer tests) 88 min 12 s and 2.47 h. Stages in Sign-off | `.ci/run` |
 
 PAPR and EVM are taken at the 737.28 Msps DAC output of the large build
 on one slot of 14 symbols, where the RTL matches the model bit for bit.
@@ -125,25 +125,28 @@ channel). The loop runs at the reset values, writes no engine register,
 coefficient map or delay, and has no refusal or rollback.
 `test_loop_targets.py` checks the same targets in `make test` on one
 antenna a build. `make aclr-loop` (16 min 27 s with its testbench
-builds), `make papr` and `make aclr` ran on this version's RTL.
+builds), `make papr` and `make aclr` ran on the RTL of the version before
+and were not run again. This version changes only what the path does in
+the first cycle of a path reset, and `test_loop_targets.py` and the
+bit-exact path tests passed on it in `make test`.
 
 ## Release state
 
 This version is not a release. It has every feature of the requirements
 and no known data corruption or hang, passes every stage of `.ci/run`
-(commit 406cab2, after which only layout settings and documents
+(commit 578606b, after which only layout settings and documents
 changed), and meets the PAPR, EVM, ACLR, latency, coverage and mutant
-targets. It is held back by `make pnr`, which has not run as a whole on
-one set of sources, although each of its 20 layouts is routed clean, and
-by a CI time that misses the requirements' half hour. The synthesis,
-layout, gate-level and CI methods and results are given in
-[Sign-off](doc/signoff.rst), and every open point is listed with its
-reason in [Known issues](doc/known_issues.rst).
+targets. It is held back by `make pnr`, in which the layout of
+`hdfe_solver_factor` misses setup on one port-to-port path and parts of
+six units are in no layout, and by a CI time that misses the
+requirements' half hour. The synthesis, layout, gate-level and CI
+methods and results are given in [Sign-off](doc/signoff.rst), and every
+open point is listed with its reason in
+[Known issues](doc/known_issues.rst).
 
-What was run on this version: `.ci/run` on four cores, and on two cores
-on commit 78613b8, whose RTL differs only in the adaptation controller's
-two abort fixes; `make papr`, `make aclr` and `make aclr-loop`; a whole
-`make synth` on 78613b8 with the controller synthesized again alone; and
-the layouts named in Sign-off. `make sta-top` and the gate-level targets
-last ran on commit 9ba2614, before those two fixes, and were not run
-again.
+What was run on this version: `.ci/run` on four cores; `make synth` of
+the four units whose RTL changed, the others on earlier commits with
+the same RTL (Sign-off, Synthesis); and every layout of `make pnr`, with a final `make pnr`
+that found each layout current. `make papr`, `make aclr` and
+`make aclr-loop` ran on the version before. `make sta-top` and the
+gate-level targets last ran on commit 9ba2614 and were not run again.
