@@ -493,6 +493,18 @@ fill and tap cells.
      - 21.0
      - 57
      - 12.8
+   * - hdfe_polar_clip
+     - whole
+     - 26,989
+     - 0
+     - 3,481.0
+     - 40.3%
+     - 217.5
+     - 36.2
+     - 987.7
+     - 49.2
+     - 48
+     - 7.8
    * - hdfe_hb_interp
      - whole
      - 13,539
